@@ -1,0 +1,129 @@
+Greeneye-CLS microarchitecture
+==============================
+
+The block is eight units joined by name in ``gec_top``. Frames flow from
+``gec_ing`` through two lanes of ``gec_prs``, then ``gec_crt``, ``gec_rul`` and
+``gec_act``, and leave through ``gec_out``. ``gec_ptb`` serves both parse
+lanes, and ``gec_csr`` issues the table commands that every owning unit
+applies. Types and sizes are in ``gec_pkg``. The table and descriptor formats
+are fixed at the full sizes, and the module parameters (``STAGE_NUM``,
+``JT_NUM``, ``UC_NUM``, ``CRIT_PER_BANK``, ``RULE_NUM``, ``HQ_NUM``) only
+reduce the number of entries or stages built, for unit tests and layout.
+
+Lane timing
+-----------
+
+Cycle t is the bus cycle of a frame's last captured byte, D its dispatch
+cycle and L = D + 2 the cycle in which ``gec_ing`` presents it on
+``o_lane_in``. Every unit output is registered and every lane section has a
+fixed latency, so a frame appears at each boundary at a fixed offset from L.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Boundary
+     - Cycle
+   * - ``gec_ing.o_lane_in``, ``o_lane_window``
+     - L, with t + 5 <= L <= t + 28
+   * - ``gec_prs.o_meta``, ``o_cont``
+     - L + 30
+   * - ``gec_crt.o_meta``, ``o_crit``
+     - L + 32
+   * - ``gec_rul.o_meta``, ``o_rule_hit``, ``o_rule``
+     - L + 37
+   * - ``gec_act.o_res``
+     - L + 41, at most t + 69
+   * - ``gec_ing.o_rel_valid``, ``o_rel_rec``
+     - t + 70
+   * - ``gec_out.o_axis_*``
+     - t + 72 with an idle output
+
+A build with fewer than ten parse stages pads ``gec_prs`` with delay so that
+the lane keeps its latency. A token travels the lanes as a cycle with
+``valid`` clear and ``tok`` set, with ``seq`` holding the sequence number of
+the first frame after it.
+
+Unit contracts
+--------------
+
+``gec_ing`` registers the bus, assigns sequence numbers, takes header queue
+entries and writes frame records in cycle s + 1 for a SOP in bus cycle s. It
+receives ``i_tok_req`` in cycle a + 1 for a command accepted in cycle a, and
+gives the token the sequence number that follows the frames it allocated in
+that cycle. It releases records in sequence order in cycle t + 70, valid
+slots packed from slot 0. Every frame gets exactly one record and every
+record is released once, so ``gec_out`` tracks the release position by
+counting.
+
+``gec_ptb`` answers microcode reads (``i_uc_idx`` to ``o_uc_word``) in the
+same cycle, and jump lookups one cycle after the key (``i_jt_key`` to
+``o_jt_hit`` and ``o_jt_next``). It watches the token on ``i_lane_in[0]`` and
+serves each of the 21 read points of a lane from its shadow entry or from the
+table according to the token's position.
+
+``gec_crt`` and ``gec_rul`` apply a write or sample a read in the cycle in
+which the token reaches their compare cycle in lane 0, and pulse their done
+output then or one cycle later.
+
+``gec_act`` reads each lane's action copy at the action read cycle and writes
+both copies when the token reaches it. It takes counter queue entries from
+``gec_out`` (up to five per lane per cycle, packed from slot 0, in release
+order) and completes a counter command when both banks have passed its
+token.
+
+``gec_out`` keeps one pending FIFO of lane results per lane, joins each
+released record with its lane's head result, decides the outcome, applies
+default action commands at their place in the release order, and feeds the
+counter queues.
+
+``gec_csr`` drives ``o_cmd`` and ``o_cmd_data`` from the holding register,
+stable from cycle a + 1 until the done pulse, and pulses ``o_tok_req`` in
+cycle a + 1. It takes the done pulse and read data of the unit that owns the
+command's table.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Storage
+     - Unit
+     - Size
+     - Kind
+   * - Header queue
+     - gec_ing
+     - 32 x 256 bytes
+     - flops
+   * - Frame records
+     - gec_ing
+     - 296 x 52 bits
+     - flops
+   * - Jump TCAM, microcode
+     - gec_ptb
+     - 128 x 55, 64 x 119 bits
+     - flops
+   * - Criteria
+     - gec_crt
+     - 512 x 65 bits
+     - flops
+   * - Rules
+     - gec_rul
+     - 256 x 1,025 bits
+     - flops
+   * - Actions
+     - gec_act
+     - 256 x 64 bits per lane
+     - ``gec_ram_sp``
+   * - Counters
+     - gec_act
+     - 256 x 112 bits per lane
+     - ``gec_ram_1r1w``
+   * - Pending results
+     - gec_out
+     - 32 per lane
+     - flops
+   * - Record FIFO, result FIFO
+     - gec_out
+     - 128 and 64 entries
+     - flops

@@ -1,0 +1,12 @@
+rtl/gec_pkg.sv
+rtl/gec_ram_sp.sv
+rtl/gec_ram_1r1w.sv
+rtl/gec_ing.sv
+rtl/gec_ptb.sv
+rtl/gec_prs.sv
+rtl/gec_crt.sv
+rtl/gec_rul.sv
+rtl/gec_act.sv
+rtl/gec_out.sv
+rtl/gec_csr.sv
+rtl/gec_top.sv
