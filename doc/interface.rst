@@ -488,8 +488,10 @@ Commands
 
 A write to CMD with BUSY clear and a valid command is accepted. It copies
 DATA into a holding register, so the host can stage the next entry at once,
-sets BUSY, and returns OKAY. Completion writes the entry that was read into
-RDATA, zero-extended, clears BUSY and sets ``IRQ_CMD_DONE``. A write to CMD
+sets BUSY, and returns OKAY. Completion of a read or read-and-clear writes
+the entry that was read into RDATA, zero-extended. Completion of a write
+leaves RDATA unchanged. Either completion clears BUSY and sets
+``IRQ_CMD_DONE``. A write to CMD
 while BUSY is set returns SLVERR, is otherwise ignored and sets
 ``IRQ_CMD_REFUSED``. So is a command with an unknown table, an address past
 the table, or op 2 on a table other than the counters.
