@@ -294,6 +294,10 @@ is out of range when cursor + j is not below the captured length.
 8. Otherwise the cursor advances by the header length and the next layer
    uses the microcode index from the lowest-numbered matching TCAM entry.
 
+Because a key byte with a non-zero mask is used, a layer whose key reads
+past its own header (an MPLS label entry keyed on the byte after it, for
+example) raises truncation when the frame ends exactly at the header end.
+
 A layer that raises an exception still counts and still writes its in-range
 fields. Its offset is recorded. The frame is classified on the containers
 collected so far. At most one exception flag is set per frame.
