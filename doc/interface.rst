@@ -108,7 +108,9 @@ Ports
      - 1
      - Level interrupt, any enabled status bit set
 
-All outputs are driven from flops. The AXI4-Lite ``awprot`` and ``arprot``
+All outputs are driven from flops. The AXI4-Lite ready and valid outputs,
+``o_axis_tvalid`` and ``o_irq`` are also gated by ``i_rst_n``, so that they
+are low in every cycle of reset, the first included. The AXI4-Lite ``awprot`` and ``arprot``
 signals are not present, because the block has one security domain.
 
 Ingress bus
@@ -540,7 +542,17 @@ the table, or op 2 on a table other than the counters.
      - 256
      - read, write, read-and-clear
 
-Op 0 is read, op 1 write and op 2 read-and-clear. Entry bit n is bit n mod 32
+Op 0 is read, op 1 write and op 2 read-and-clear. Op 3 is refused. A CMD
+write in the cycle of a completion is refused, because BUSY is still set in
+that cycle. Only the table, op and address fields of CMD are stored, and a
+partial ``wstrb`` merges into the stored value before the check. A refused
+write leaves CMD unchanged.
+
+The slave takes AW and W together. Its ready outputs rise in the cycle after
+both valids are seen, and the acceptance cycle of a CMD write is that
+handshake cycle. B follows in the next cycle. Reads work the same way, so at
+most one write and one read are accepted every two cycles. The low two
+address bits are ignored, and ``o_axil_rresp`` is always OKAY. Entry bit n is bit n mod 32
 of DATA[n / 32] or RDATA[n / 32]. Reading an entry that is not valid returns
 all zeros.
 
@@ -669,7 +681,8 @@ Statistics and interrupts
      - OVERSIZE
      - Frames released as oversize
 
-Statistics are 64 bits and wrap. A STATS_CLEAR in the same cycle as an event
+Statistics are 64 bits and wrap. Each statistic has its own high-word latch,
+which STATS_CLEAR leaves alone and reset clears. A STATS_CLEAR in the same cycle as an event
 clears first and then counts the event.
 
 .. list-table::
@@ -742,7 +755,7 @@ Reset
 
 Reset clears all control state, the valid bit of every table entry and of
 every action and counter bank entry, the start index, the default action,
-the statistics and the interrupt status and enables. Every table then reads
+the statistics, DATA, RDATA and the interrupt status and enables. Every table then reads
 as empty and every frame parses no layer and matches no rule. While
 ``i_rst_n`` is low, ``o_axil_awready``, ``o_axil_wready``, ``o_axil_arready``,
 ``o_axil_bvalid``, ``o_axil_rvalid``, ``o_axis_tvalid`` and ``o_irq`` are low.

@@ -61,9 +61,12 @@ same cycle, and jump lookups one cycle after the key (``i_jt_key`` to
 serves each of the 21 read points of a lane from its shadow entry or from the
 table according to the token's position.
 
-``gec_crt`` and ``gec_rul`` apply a write or sample a read in the cycle in
-which the token reaches their compare cycle in lane 0, and pulse their done
-output then or one cycle later.
+``gec_crt`` and ``gec_rul`` apply a write or sample a read at the end of
+their compare cycle (L + 30 in ``gec_crt``, L + 32 in ``gec_rul``) when the
+token is there in lane 0, and pulse their done output one cycle later. Their
+outputs are zero in cycles without a frame. The rule pipeline is a segment
+compare at L + 32, the AND stage with the first four-way priority level at
+L + 33 and three more four-way levels up to L + 36.
 
 ``gec_act`` reads each lane's action copy at the action read cycle and writes
 both copies when the token reaches it. It takes counter queue entries from
