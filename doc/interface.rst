@@ -277,9 +277,12 @@ is out of range when cursor + j is not below the captured length.
 4. Fields. Each enabled field f copies ``size + 1`` bytes starting at view
    offset ``off`` into container ``cont``, the first byte most significant
    and the value right-aligned and zero-extended to 32 bits, and sets the
-   container's valid bit. A field is written only if all its bytes lie below
-   the captured length. When two fields of one layer name one container, the
-   higher field number wins. A later layer overwrites an earlier one.
+   container's valid bit. A field that starts near the end of the view reads
+   on into window bytes cursor + 64 to cursor + 66. A field is written only
+   if all its bytes lie below the captured length. When two written fields of
+   one layer name one container, the higher field number wins, and a field
+   that is not written does not hide a lower one. A later layer overwrites an
+   earlier one.
 5. Checks, in this order, the first that applies ending the parse with its
    exception:
 
@@ -301,7 +304,8 @@ past its own header (an MPLS label entry keyed on the byte after it, for
 example) raises truncation when the frame ends exactly at the header end.
 
 A layer that raises an exception still counts and still writes its in-range
-fields. Its offset is recorded. The frame is classified on the containers
+fields. Its offset is recorded, modulo 256, so a layer that starts at byte
+256 (and always faults) reports offset 0. The frame is classified on the containers
 collected so far. At most one exception flag is set per frame.
 
 The jump TCAM entry e matches when it is valid and ``((key ^ e.key) &

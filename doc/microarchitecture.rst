@@ -130,3 +130,15 @@ Storage
      - gec_out
      - 128 and 64 entries
      - flops
+
+Parser table writes
+-------------------
+
+``gec_ptb`` counts the token's age from the cycle in which it is on
+``i_lane_in[0]``. A read point at lane cycle p reads the shadow entry once the
+age exceeds p. The table is written at the end of the cycle in which the
+token sits at the last read point (age 3 x ``STAGE_NUM`` - 2), and
+``o_cmd_done`` pulses in the next cycle. A read is sampled at that commit.
+Commands to entries past ``JT_NUM`` or ``UC_NUM`` in a reduced build complete
+with no effect and read zero.
+
