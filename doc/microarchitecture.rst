@@ -74,6 +74,23 @@ both copies when the token reaches it. It takes counter queue entries from
 order) and completes a counter command when both banks have passed its
 token.
 
+The action read cycle is L + 38. RAM data arrives at L + 39, the action is
+gated with its valid bit at L + 40 and ``o_res`` is registered at L + 41. An
+action command completes at the token's L + 41. Each counter bank is a
+32-entry queue and a four-stage pipeline (read address, RAM data, add,
+write-back) that takes one entry a cycle and forwards from the write-back
+stage, from the previous cycle's write (which the RAM read missed) and, at
+the add stage, from the entry directly ahead. A counter token writes back
+like an update, so it leaves its entry valid. A counter command completes a
+few cycles after the later lane's token leaves the add stage. Per lane, at
+most one counted frame is dispatched a cycle and every frame is released at
+most 23 cycles after its dispatch window opens, so a queue never holds more
+than 24 entries.
+
+The RAM wrappers hold behavioral models. With ``GEC_ASAP7_MACROS`` defined
+they instantiate the ASAP7 ``fakeram_256x64`` and ``fakeregfile_128x64``
+macros instead, which the synthesis configuration sets.
+
 ``gec_out`` keeps one pending FIFO of lane results per lane, joins each
 released record with its lane's head result, decides the outcome, applies
 default action commands at their place in the release order, and feeds the
