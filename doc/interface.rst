@@ -203,7 +203,10 @@ dispatcher does exactly one of two things.
    lane 1.
 
 The age limit makes every dispatched frame's lane result reach the output
-section at least one cycle before the frame is released.
+section at least one cycle before the frame is released. With 32 queue
+entries a frame waits at most 16 cycles plus one token cycle, so at the
+shipped size the age limit is a safeguard that legal traffic never reaches.
+A build with a deeper queue (``HQ_NUM``) can reach it.
 
 Bypassed frames are never parsed. Each still gets one descriptor at t + 72, in
 order, with the default action in force at its release, classified bit clear
@@ -498,13 +501,16 @@ Commands
 
 A write to CMD with BUSY clear and a valid command is accepted. It copies
 DATA into a holding register, so the host can stage the next entry at once,
-sets BUSY, and returns OKAY. Completion of a read or read-and-clear writes
-the entry that was read into RDATA, zero-extended. Completion of a write
-leaves RDATA unchanged. Either completion clears BUSY and sets
-``IRQ_CMD_DONE``. A write to CMD
-while BUSY is set returns SLVERR, is otherwise ignored and sets
-``IRQ_CMD_REFUSED``. So is a command with an unknown table, an address past
-the table, or op 2 on a table other than the counters.
+sets BUSY, and returns OKAY. When the owning unit has applied or sampled
+the entry, a read or read-and-clear writes it into RDATA, zero-extended,
+while a write leaves RDATA unchanged. The command completes when, in
+addition, its token has left the lanes (the action read cycle). Completion
+clears BUSY and sets ``IRQ_CMD_DONE``. A write to CMD while BUSY is set
+returns SLVERR, is otherwise ignored and sets ``IRQ_CMD_REFUSED``. So is a
+command with an unknown table, an address past the table (at the sizes
+below, whatever the build), or op 2 on a table other than the counters. In a
+reduced build a command to an entry that is not built completes with no
+effect and reads zero.
 
 .. list-table::
    :header-rows: 1
@@ -748,11 +754,16 @@ Errors
 
 A valid segment with SOP while a frame is still open closes that frame at
 the previous segment with its MAC error flag set, sets ``IRQ_BUS_ERROR``, and
-starts the new frame. A valid segment without SOP outside a frame is
+starts the new frame. The closed frame's ready time is the cycle of that SOP,
+because only then is its end known, and its captured length is the bytes
+received. A frame whose first 256 bytes have not arrived by two cycles after
+its SOP is closed for capture then, with the bytes received, and treated as
+longer than the window. A valid segment without SOP outside a frame is
 discarded, counted in ``STAT_DISCARD`` and sets ``IRQ_DISCARD``. A frame
 whose EOP has not arrived by its release is reported as oversize, with the
-length counted so far up to 9,600, and its later segments are accepted and
-ignored.
+length counted over the bus cycles up to t + 66 (at most 9,600), and its
+later segments are accepted and ignored. A legal 9,600-byte frame ends by
+t + 64.
 
 Reset
 -----
@@ -763,7 +774,8 @@ the statistics, DATA, RDATA and the interrupt status and enables. Every table th
 as empty and every frame parses no layer and matches no rule. While
 ``i_rst_n`` is low, ``o_axil_awready``, ``o_axil_wready``, ``o_axil_arready``,
 ``o_axil_bvalid``, ``o_axil_rvalid``, ``o_axis_tvalid`` and ``o_irq`` are low.
-Frames whose SOP came before the end of reset get no descriptor, and their
+Frames whose SOP came before the end of reset get no descriptor and are not
+counted in FRAMES_IN, and their
 remaining segments are discarded and counted. A frame or a host access in the
 first cycle after reset is handled normally. Sequence numbers restart at
 zero.

@@ -97,9 +97,14 @@ default action commands at their place in the release order, and feeds the
 counter queues.
 
 ``gec_csr`` drives ``o_cmd`` and ``o_cmd_data`` from the holding register,
-stable from cycle a + 1 until the done pulse, and pulses ``o_tok_req`` in
-cycle a + 1. It takes the done pulse and read data of the unit that owns the
-command's table.
+stable from cycle a + 1 until completion, and pulses ``o_tok_req`` in cycle
+a + 1. It takes the done pulse and read data of the unit that owns the
+command's table, and completes the command once the done pulse and the
+token's exit from ``gec_act`` (``i_tok_exit``, lane 0's ``o_res.meta.tok``)
+have both been seen. Units decode a token from ``o_cmd``, so no second token
+may enter the lanes while an earlier one is still in them. The parser tables,
+criteria and rules report before the token leaves, and the exit condition
+keeps the next command out until it has.
 
 Storage
 -------
@@ -117,7 +122,7 @@ Storage
      - flops
    * - Frame records
      - gec_ing
-     - 296 x 52 bits
+     - 296 x 46 bits
      - flops
    * - Jump TCAM, microcode
      - gec_ptb

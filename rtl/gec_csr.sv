@@ -37,6 +37,7 @@ module gec_csr
     input  logic [ COUNTER_W-1:0] i_act_rdata,
     input  logic                  i_out_done,
     input  logic [  ACTION_W-1:0] i_out_rdata,
+    input  logic                  i_tok_exit,
 
     // events
     input  ing_ev_t i_ing_ev,
@@ -121,6 +122,8 @@ module gec_csr
   logic [         CMD_DATA_W-1:0]             hold_r;
   logic                                       unit_done;
   logic [         CMD_DATA_W-1:0]             unit_rdata;
+  logic                                       unit_done_r;
+  logic                                       tok_exit_r;
   logic                                       cmd_done;
 
   // buffers
@@ -342,14 +345,26 @@ module gec_csr
     endcase
   end
 
-  assign cmd_done = busy_r && unit_done;
+  // A unit can report before the token has left the lanes. BUSY stays set
+  // until both have happened, so that no later token shares the lanes with
+  // this one while every unit still decodes it from o_cmd.
+  assign cmd_done = busy_r && (unit_done || unit_done_r) && (i_tok_exit || tok_exit_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cmd_r     <= '{table_id: TBL_START, op: OP_READ, addr: '0};
-      busy_r    <= 1'b0;
-      tok_req_r <= 1'b0;
+      cmd_r       <= '{table_id: TBL_START, op: OP_READ, addr: '0};
+      busy_r      <= 1'b0;
+      tok_req_r   <= 1'b0;
+      unit_done_r <= 1'b0;
+      tok_exit_r  <= 1'b0;
     end else begin
+      if (cmd_accept || cmd_done) begin
+        unit_done_r <= 1'b0;
+        tok_exit_r  <= 1'b0;
+      end else if (busy_r) begin
+        unit_done_r <= unit_done_r || unit_done;
+        tok_exit_r  <= tok_exit_r || i_tok_exit;
+      end
       if (cmd_accept) begin
         cmd_r <= cmd_new;
       end
@@ -384,7 +399,7 @@ module gec_csr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rbuf_r <= '0;
-    end else if (cmd_done && (cmd_r.op != OP_WRITE)) begin
+    end else if (busy_r && unit_done && (cmd_r.op != OP_WRITE)) begin
       rbuf_r <= unit_rdata;
     end
   end
@@ -537,7 +552,10 @@ module gec_csr
 
   a_done_busy :
   assert property ((i_ptb_done || i_crt_done || i_rul_done || i_act_done || i_out_done) |->
-                   busy_r && unit_done);
+                   busy_r && unit_done && !unit_done_r);
+
+  a_tok_exit_busy :
+  assert property (i_tok_exit |-> busy_r && !tok_exit_r);
 
   a_done_one :
   assert property ($onehot0({i_ptb_done, i_crt_done, i_rul_done, i_act_done, i_out_done}));

@@ -89,6 +89,7 @@ module tb_csr;
       .i_act_rdata   (act_rdata),
       .i_out_done    (out_done),
       .i_out_rdata   (out_rdata),
+      .i_tok_exit    (ptb_done || crt_done || rul_done || act_done || out_done),
       .i_ing_ev      (ing_ev),
       .i_out_ev      (out_ev),
       .o_irq         (irq)
