@@ -1,0 +1,2 @@
+export DESIGN_NAME = gec_ing
+include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
