@@ -94,7 +94,12 @@ macros instead, which the synthesis configuration sets.
 ``gec_out`` keeps one pending FIFO of lane results per lane, joins each
 released record with its lane's head result, decides the outcome, applies
 default action commands at their place in the release order, and feeds the
-counter queues.
+counter queues. A record's lane result must be in the pending FIFO by the
+cycle before its release. A token that arrives after its position has been
+released is applied in the next cycle. Counter entries leave at t + 72, one
+register after release, and a token entry has rule and length zero. The
+record and result FIFOs are four interleaved banks of flops, so that four
+entries can be pushed and four popped in one cycle.
 
 ``gec_csr`` drives ``o_cmd`` and ``o_cmd_data`` from the holding register,
 stable from cycle a + 1 until completion, and pulses ``o_tok_req`` in cycle
