@@ -504,7 +504,8 @@ DATA into a holding register, so the host can stage the next entry at once,
 sets BUSY, and returns OKAY. When the owning unit has applied or sampled
 the entry, a read or read-and-clear writes it into RDATA, zero-extended,
 while a write leaves RDATA unchanged. The command completes when, in
-addition, its token has left the lanes (the action read cycle). Completion
+addition, its token has left the lanes (at the lane output, L + 41 in the
+microarchitecture's lane timing). Completion
 clears BUSY and sets ``IRQ_CMD_DONE``. A write to CMD while BUSY is set
 returns SLVERR, is otherwise ignored and sets ``IRQ_CMD_REFUSED``. So is a
 command with an unknown table, an address past the table (at the sizes

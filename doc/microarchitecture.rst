@@ -95,7 +95,9 @@ macros instead, which the synthesis configuration sets.
 released record with its lane's head result, decides the outcome, applies
 default action commands at their place in the release order, and feeds the
 counter queues. A record's lane result must be in the pending FIFO by the
-cycle before its release. A token that arrives after its position has been
+cycle before its release. It decodes a token's table from ``i_cmd`` when the
+token arrives, while its command is still in flight, and keeps only default
+action and counter tokens. A token that arrives after its position has been
 released is applied in the next cycle. Counter entries leave at t + 72, one
 register after release, and a token entry has rule and length zero. The
 record and result FIFOs are four interleaved banks of flops, so that four

@@ -110,12 +110,14 @@ ruleset input: slot_kind_t; host: op_t; host_kind: kind_t do
       if shadow_valid then
         table[shadow_kind] := shadow_value;
       end;
-      if EARLY_DONE = 0 then
-        complete();
-      end;
       shadow_valid := false;
       undefine shadow_kind;
       undefine shadow_value;
+    end;
+
+    -- completion once the token leaves the lane
+    if lane[POS_NUM - 1].kind = SLOT_TOKEN & EARLY_DONE = 0 then
+      complete();
     end;
 
     -- lane advances
@@ -154,6 +156,11 @@ ruleset input: slot_kind_t; host: op_t; host_kind: kind_t do
       tok_sent := true;
       if track_valid then
         error "second token while the first is tracked";
+      end;
+      for p: 1..POS_NUM - 1 do
+        if lane[p].kind = SLOT_TOKEN then
+          error "second token while the first is in the lane";
+        end;
       end;
       track_valid := true;
       track_pos := 0;
