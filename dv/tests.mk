@@ -1,14 +1,19 @@
-# top-level tests, built with verilator into build/tb
+# top-level tests, built with verilator into build/tb, one build per parameter set
 
 TB_DIR       := build/tb
 TB_SMALL_PAR := -GSTAGE_NUM=4 -GJT_NUM=16 -GUC_NUM=16 -GCRIT_PER_BANK=4 -GRULE_NUM=16
 TB_FULL_PAR  :=
-TB_SRC       := -f rtl/gec.f dv/env/gec_env_pkg.sv dv/tb/gec_tb_pkg.sv dv/tests/gec_tests_pkg.sv dv/tb/gec_tb.sv
+TB_HQ64_PAR  := -GHQ_NUM=64 -GJT_NUM=16 -GUC_NUM=16 -GCRIT_PER_BANK=4 -GRULE_NUM=16
+TB_BUILDS    := small full hq64
+TB_SRC       := -f rtl/gec.f dv/env/gec_env_pkg.sv dv/tb/gec_tb_pkg.sv dv/tests/gec_tests_pkg.sv \
+                dv/tests/gec_sys_tests_pkg.sv dv/tb/gec_tb.sv
 TB_DEPS      := rtl/gec.f $(wildcard rtl/*.sv) dv/env/gec_env_pkg.sv dv/tb/gec_tb_pkg.sv \
-                dv/tests/gec_tests_pkg.sv dv/tb/gec_tb.sv
+                dv/tests/gec_tests_pkg.sv dv/tests/gec_sys_tests_pkg.sv dv/tb/gec_tb.sv
+TB_JOBS      ?= $(shell nproc)
+TB_TIMEOUT   ?= 900
 TB_VFLAGS    := --binary --timing --timescale 1ns/1ps --assert --x-initial unique --x-assign unique \
                 -Wno-fatal -Wno-lint -Wno-style --top-module gec_tb -y rtl \
-                -CFLAGS -O1 -j 2
+                -CFLAGS -O1 -j $(TB_JOBS)
 
 # Assertion failures do not stop a test, so that its log shows every fault, and
 # any of them fails it.
@@ -32,41 +37,46 @@ TB_TESTS := \
 	frag_rsvd:small:15 \
 	crit_unwritten:small:16 \
 	random:full:17 \
-	std_stacks:full:18
+	std_stacks:full:18 \
+	target_64b:full:19 \
+	target_mix:full:20:+FRAMES=20000 \
+	target_counters:small:21 \
+	stats_irq:small:22 \
+	reset_first:small:23 \
+	reset_cmd:small:24 \
+	reset_bp:small:25 \
+	inband:full:26 \
+	burst4:full:27 \
+	age_limit:hq64:28 \
+	capture_late:small:29
 
-$(TB_DIR)/small/Vgec_tb: $(TB_DEPS)
-	verilator $(TB_VFLAGS) $(TB_SMALL_PAR) -Mdir $(TB_DIR)/small $(TB_SRC) >$(TB_DIR)/build_small.log 2>&1 \
-	  || { tail -n 30 $(TB_DIR)/build_small.log; exit 1; }
+# the full-length mix, outside CI
+TB_LONG_TESTS := target_mix:full:20
 
-$(TB_DIR)/full/Vgec_tb: $(TB_DEPS)
-	verilator $(TB_VFLAGS) $(TB_FULL_PAR) -Mdir $(TB_DIR)/full $(TB_SRC) >$(TB_DIR)/build_full.log 2>&1 \
-	  || { tail -n 30 $(TB_DIR)/build_full.log; exit 1; }
+TB_PAR_small := $(TB_SMALL_PAR)
+TB_PAR_full  := $(TB_FULL_PAR)
+TB_PAR_hq64  := $(TB_HQ64_PAR)
 
-$(TB_DIR)/.dir:
+$(TB_DIR)/%/Vgec_tb: $(TB_DEPS)
+	mkdir -p $(TB_DIR)
+	verilator $(TB_VFLAGS) $(TB_PAR_$*) -Mdir $(TB_DIR)/$* $(TB_SRC) >$(TB_DIR)/build_$*.log 2>&1 \
+	  || { rm -f $@; tail -n 30 $(TB_DIR)/build_$*.log; exit 1; }
+
+$(TB_DIR)/std/std.prog: dv/scripts/gen_std_cases.py $(wildcard dv/tests/cases/*.py)
 	mkdir -p $(TB_DIR)/logs
-	touch $@
+	rm -rf $(TB_DIR)/std
+	python3 dv/scripts/gen_std_cases.py --out $(TB_DIR)/std >$(TB_DIR)/logs/gen_std.log 2>&1 \
+	  || { rm -f $@; exit 1; }
 
-.PHONY: test
-test: $(TB_DIR)/.dir
-	@pass=0; fail=0; known=0; \
-	$(MAKE) --no-print-directory $(TB_DIR)/small/Vgec_tb && small=1 || small=0; \
-	$(MAKE) --no-print-directory $(TB_DIR)/full/Vgec_tb && full=1 || full=0; \
-	rm -rf $(TB_DIR)/std; \
-	python3 dv/scripts/gen_std_cases.py --out $(TB_DIR)/std >$(TB_DIR)/logs/gen_std.log 2>&1 && std=1 || std=0; \
-	for t in $(TB_TESTS); do \
-	  name=$${t%%:*}; rest=$${t#*:}; build=$${rest%%:*}; seed=$${rest#*:}; \
-	  log=$(TB_DIR)/logs/$$name-$$build.log; ok=0; \
-	  if [ $$build = small ] && [ $$small = 0 ]; then echo "build failed" >$$log; \
-	  elif [ $$build = full ] && [ $$full = 0 ]; then echo "build failed" >$$log; \
-	  elif [ $$name = std_stacks ] && [ $$std = 0 ]; then cp $(TB_DIR)/logs/gen_std.log $$log; \
-	  elif timeout 900 $(TB_DIR)/$$build/Vgec_tb +TEST=$$name +SEED=$$seed +STD_DIR=$(TB_DIR)/std \
-	      +verilator+rand+reset+2 +verilator+seed+$$seed +verilator+error+limit+1000000 >$$log 2>&1 \
-	      && grep -q "^TEST $$name PASS" $$log && ! grep -q "%Error" $$log; then ok=1; fi; \
-	  if [ $$ok = 1 ]; then pass=$$((pass+1)); echo "PASS  $$name ($$build)"; \
-	  elif grep -q "^$$name " dv/known_issues.txt 2>/dev/null; then known=$$((known+1)); \
-	    echo "KNOWN $$name ($$build) failed, listed in dv/known_issues.txt, log $$log"; \
-	  else fail=$$((fail+1)); echo "FAIL  $$name ($$build), log $$log"; fi; \
-	done; \
-	[ $$known = 0 ] || echo "$$known known issues failed as listed"; \
-	echo "$$pass passed, $$fail failed"; \
-	[ $$fail = 0 ]
+# builds and the standard cases in parallel, then the tests in parallel
+.PHONY: test test-long tb-prep
+tb-prep:
+	@mkdir -p $(TB_DIR)/logs
+	@$(MAKE) --no-print-directory -k -j 4 $(TB_BUILDS:%=$(TB_DIR)/%/Vgec_tb) $(TB_DIR)/std/std.prog \
+	  >$(TB_DIR)/logs/prep.log 2>&1 || true
+
+test: tb-prep
+	@dv/tests/run.sh $(TB_DIR) $(TB_JOBS) $(TB_TIMEOUT) $(TB_TESTS)
+
+test-long: tb-prep
+	@dv/tests/run.sh $(TB_DIR) $(TB_JOBS) 3600 $(TB_LONG_TESTS)

@@ -102,6 +102,7 @@ package gec_env_pkg;
     int                           nbytes;
     bit                           ended;
     bit                           longer;
+    int                           cap                     = -1;
     bit                           mac_err;
     int                           sop_cyc;
     int                           t                       = -1;
@@ -165,6 +166,12 @@ package gec_env_pkg;
     logic [BYTE_CNT_W-1:0] cnt_bytes[RULE_MAX];
     logic [31:0] data_buf[CMD_DATA_WORDS];
     logic [STAT_W-1:0] stats[STAT_NUM];
+    logic [IRQ_NUM-1:0] irq_status;
+    // every event since reset, statistics clears left out, per cycle
+    logic [STAT_W-1:0] stats_cleared[STAT_NUM];
+    logic [STAT_W-1:0] total_ring[256][STAT_NUM];
+    int last_clear_cyc;
+    logic [IRQ_NUM-1:0] irq_enable;
 
     // results of table commands, in completion order
     logic [CMD_DATA_W-1:0] cmd_rdata[$];
@@ -266,6 +273,9 @@ package gec_env_pkg;
       foreach (cnt_bytes[i]) cnt_bytes[i] = '0;
       foreach (data_buf[i]) data_buf[i] = '0;
       foreach (stats[i]) stats[i] = '0;
+      irq_status = '0;
+      irq_enable = '0;
+      foreach (stats_cleared[i]) stats_cleared[i] = '0;
     endfunction
 
     function void clear_all();
@@ -360,10 +370,12 @@ package gec_env_pkg;
       allocate();
       dispatch();
       ingress(p);
+      capture_limit();
       host_writes();
       release_step();
       sop_prev = sop_cur;
       sop_cur  = {};
+      foreach (stats[i]) total_ring[cyc%256][i] = stats_cleared[i] + stats[i];
     endfunction
 
     function void check_reset_outputs(port_t p);
@@ -377,7 +389,7 @@ package gec_env_pkg;
     // ingress
     function void add_bytes(gec_frame f, logic [SEG_W-1:0] data, int nb, bit eop);
       for (int b = 0; b < nb; b++) begin
-        if (f.nbytes < WIN_BYTES) f.win[f.nbytes] = data[8*b+:8];
+        if (f.nbytes < WIN_BYTES && f.cap < 0) f.win[f.nbytes] = data[8*b+:8];
         f.last_cyc = cyc;
         f.nbytes++;
       end
@@ -405,8 +417,9 @@ package gec_env_pkg;
         if (p.seg_sop[k]) begin
           gec_frame f;
           if (open_f != null) begin
-            // the open frame ends at the previous segment
-            if (open_f.t < 0) open_f.t = open_f.last_cyc;
+            irq_status[IRQ_BUS_ERROR] = 1;
+            // the open frame ends at the previous segment, and is ready in this cycle
+            if (open_f.t < 0) open_f.t = cyc;
             close_frame(open_f, 1);
             open_f = null;
           end
@@ -429,6 +442,7 @@ package gec_env_pkg;
         end
         if (open_f == null) begin
           stats[STAT_DISCARD]++;
+          irq_status[IRQ_DISCARD] = 1;
           continue;
         end
         if (open_f.seq < rel_seq) begin
@@ -444,6 +458,14 @@ package gec_env_pkg;
       end
     endfunction
 
+    // a frame without its first 256 bytes two cycles after its sop is captured as it stands
+    function void capture_limit();
+      if (open_f == null || open_f.t >= 0 || cyc < open_f.sop_cyc + 2) return;
+      open_f.t = cyc;
+      open_f.longer = 1;
+      open_f.cap = open_f.nbytes;
+    endfunction
+
     // header queue
     function void allocate();
       foreach (sop_prev[i]) begin
@@ -452,6 +474,7 @@ package gec_env_pkg;
         else begin
           f.cause = CAUSE_QFULL;
           stats[STAT_BYPASS_QFULL]++;
+          irq_status[IRQ_BYPASS] = 1;
         end
       end
     endfunction
@@ -470,6 +493,7 @@ package gec_env_pkg;
         if (f.t >= 0 && cyc > f.t + AGE_MAX) begin
           f.cause = CAUSE_AGE;
           stats[STAT_BYPASS_AGE]++;
+          irq_status[IRQ_BYPASS] = 1;
         end else if (f.t >= 0 && cyc >= f.t + READY_MIN) begin
           f.dispatched = 1;
           f.lane = lane++;
@@ -487,7 +511,7 @@ package gec_env_pkg;
     endfunction
 
     function void evaluate(gec_frame f);
-      int cap = f.nbytes < WIN_BYTES ? f.nbytes : WIN_BYTES;
+      int cap = f.cap >= 0 ? f.cap : f.nbytes < WIN_BYTES ? f.nbytes : WIN_BYTES;
       int cursor = 0;
       int idx = int'(start_idx);
       logic [CONT_NUM-1:0][CONT_W-1:0] cont = '0;
@@ -619,7 +643,15 @@ package gec_env_pkg;
           for (int b = 0; b < 4; b++) if (w.strb[b]) cur[8*b+:8] = w.data[8*b+:8];
           data_buf[word] = cur;
         end else if (w.addr == REG_CTRL && w.strb[0] && w.data[0]) begin
-          foreach (stats[i]) stats[i] = '0;
+          foreach (stats[i]) begin
+            stats_cleared[i] += stats[i];
+            stats[i] = '0;
+          end
+          last_clear_cyc = cyc;
+        end else if (w.addr == REG_IRQ_STATUS && w.strb[0]) begin
+          irq_status &= ~w.data[IRQ_NUM-1:0];
+        end else if (w.addr == REG_IRQ_ENABLE && w.strb[0]) begin
+          irq_enable = w.data[IRQ_NUM-1:0];
         end else if (w.addr == REG_CMD) begin
           bit ok = cmd_valid(w.data);
           if (w.resp == int'(RESP_OKAY)) begin
@@ -636,6 +668,7 @@ package gec_env_pkg;
           end else begin
             if (w.resp != int'(RESP_SLVERR)) error($sformatf("CMD write response %0d", w.resp));
             cmd_refused++;
+            irq_status[IRQ_CMD_REFUSED] = 1;
           end
         end
       end
@@ -681,6 +714,7 @@ package gec_env_pkg;
     function void finish_cmd(gec_cmd c, logic [CMD_DATA_W-1:0] rd);
       if (c.op != O_WRITE) cmd_rdata.push_back(rd);
       cmd_done++;
+      irq_status[IRQ_CMD_DONE] = 1;
     endfunction
 
     // default action and counters at release order
@@ -745,6 +779,7 @@ package gec_env_pkg;
       // entries popped in this cycle still count as taken
       if (recq.size() + rec_popped >= REC_FIFO_DEPTH) begin
         stats[STAT_LOST]++;
+        irq_status[IRQ_LOST] = 1;
         frames_lost++;
         lost_handles.push_back(f.handle);
         return;
@@ -762,6 +797,7 @@ package gec_env_pkg;
       end else if (res_count + res_popped >= RES_FIFO_DEPTH) begin
         d.cause = CAUSE_DEMOTED;
         stats[STAT_DEMOTED]++;
+        irq_status[IRQ_DEMOTED] = 1;
       end else begin
         e.classified = 1;
         res_count++;

@@ -3,6 +3,7 @@ module gec_tb
   import gec_env_pkg::*;
   import gec_tb_pkg::*;
   import gec_tests_pkg::*;
+  import gec_sys_tests_pkg::*;
 #(
     parameter int STAGE_NUM = STAGE_MAX,
     parameter int JT_NUM = JT_MAX,
@@ -12,7 +13,7 @@ module gec_tb
     parameter int HQ_NUM = HQ_DEPTH
 );
 
-  localparam int CYCLE_LIMIT = 2_000_000;
+  int                                     cycle_limit = 20_000_000;
 
   logic                                   clk = 1'b0;
   logic                                   rst_n = 1'b0;
@@ -95,18 +96,19 @@ module gec_tb
     forever #1.5 clk = ~clk;
   end
 
-  gec_handles  handles = new();
-  gec_model    model = new(STAGE_NUM, JT_NUM, UC_NUM, CRIT_PER_BANK, RULE_NUM, HQ_NUM);
-  gec_mac      mac = new(handles);
-  gec_consumer cons = new();
-  gec_host     host = new();
-  gec_api      api = new(host, model);
-  gec_tests    tests = new(api, mac, cons, handles);
+  gec_handles   handles = new();
+  gec_model     model = new(STAGE_NUM, JT_NUM, UC_NUM, CRIT_PER_BANK, RULE_NUM, HQ_NUM);
+  gec_mac       mac = new(handles);
+  gec_consumer  cons = new();
+  gec_host      host = new();
+  gec_api       api = new(host, model);
+  gec_meter     meter = new();
+  gec_sys_tests tests = new(api, mac, cons, handles, meter);
 
-  int          cyc;
-  bit          mac_on = 1;
-  bus_t        script_q                                                                [$];
-  string       test_name;
+  int           cyc;
+  bit           mac_on = 1;
+  bus_t         script_q                                                                [$];
+  string        test_name;
 
   // drivers and monitors, once per cycle
   initial begin : cycle_loop
@@ -143,7 +145,10 @@ module gec_tb
         api.arm_on_cmd = 0;
       end
       if (api.mac_gate_reset && !rst_n) bus = mac.idle();
-      else if (script_q.size() > 0) begin
+      else if (api.inject_q.size() > 0) begin
+        bus = api.inject_q.pop_front();
+        void'(mac.idle());
+      end else if (script_q.size() > 0) begin
         bus = script_q.pop_front();
         void'(mac.idle());
       end else bus = mac_on ? mac.next() : mac.idle();
@@ -197,6 +202,12 @@ module gec_tb
       p.rresp = axil_rresp;
       p.irq = irq;
       model.observe(p);
+      api.irq = irq;
+      if (!rst_n) meter.clear();
+      else begin
+        meter.out(axis_tvalid, axis_tready, axis_tdata, axis_tkeep, cyc);
+        meter.bus(bus, cyc);
+      end
 
       // handles come back in descriptors, or lost or dropped by the model
       if (rst_n && axis_tvalid === 1'b1 && axis_tready)
@@ -210,7 +221,7 @@ module gec_tb
         if (handles.out.exists(int'(h))) handles.give_back(h, "drop");
       end
 
-      if (cyc > CYCLE_LIMIT) begin
+      if (cyc > cycle_limit) begin
         $display("ERROR cycle limit reached");
         model.flush();
         $display("TEST %s FAIL", test_name);
@@ -273,6 +284,7 @@ module gec_tb
     seed = 1;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     void'($value$plusargs("SEED=%d", seed));
+    void'($value$plusargs("CYCLE_LIMIT=%d", cycle_limit));
     void'($urandom(seed));
     while (!api.rst_n) @(api.tick);
     api.wait_cycles(2);

@@ -155,6 +155,91 @@ package gec_tb_pkg;
     endfunction
   endclass
 
+  // port-level figures for the targets: ready time from the bus, latency to the first
+  // cycle a descriptor is shown
+  class gec_meter;
+    int ready_cyc[int];
+    int shown_cyc[int];
+    bit open;
+    int open_handle;
+    int open_bytes;
+    bit open_ready;
+    longint frames;
+    longint classified;
+    longint unclassified;
+    int lat_min = 1 << 30;
+    int lat_max;
+    int first_sop = -1;
+    int last_sop;
+    longint sops;
+    int layers_max;
+    longint layer_hist[16];
+    bit keep;
+    desc_t kept[int];
+
+    function void clear();
+      ready_cyc.delete();
+      shown_cyc.delete();
+      open = 0;
+    endfunction
+
+    function void bus(bus_t b, int cyc);
+      for (int k = 0; k < SEG_NUM; k++) begin
+        if (!b.valid[k]) continue;
+        if (b.sop[k]) begin
+          if (open && !open_ready) ready_cyc[open_handle] = cyc;
+          open = 1;
+          open_handle = int'(b.handle[k]);
+          open_bytes = 0;
+          open_ready = 0;
+          if (first_sop < 0) first_sop = cyc;
+          last_sop = cyc;
+          sops++;
+        end
+        if (!open) continue;
+        open_bytes += b.eop[k] ? SEG_BYTES - int'(b.empty[k]) : SEG_BYTES;
+        if (!open_ready && (open_bytes >= WIN_BYTES || b.eop[k])) begin
+          ready_cyc[open_handle] = cyc;
+          open_ready = 1;
+        end
+        if (b.eop[k]) open = 0;
+      end
+    endfunction
+
+    function void out(logic tvalid, logic tready, logic [AXIS_DATA_W-1:0] tdata,
+                      logic [AXIS_KEEP_W-1:0] tkeep, int cyc);
+      if (tvalid !== 1'b1) return;
+      for (int i = 0; i < DESC_SLOTS; i++) begin
+        desc_t d;
+        int h;
+        if (tkeep[32*i] !== 1'b1) continue;
+        d = tdata[DESC_W*i+:DESC_W];
+        h = int'(d.handle);
+        if (!shown_cyc.exists(h)) shown_cyc[h] = cyc;
+        if (tready !== 1'b1) continue;
+        frames++;
+        if (d.classified) classified++;
+        else unclassified++;
+        if (int'(d.layer_cnt) > layers_max) layers_max = int'(d.layer_cnt);
+        layer_hist[d.layer_cnt]++;
+        if (keep) kept[h] = d;
+        if (ready_cyc.exists(h)) begin
+          int lat = shown_cyc[h] - ready_cyc[h];
+          if (lat < lat_min) lat_min = lat;
+          if (lat > lat_max) lat_max = lat;
+          ready_cyc.delete(h);
+        end
+        shown_cyc.delete(h);
+      end
+    endfunction
+
+    // frames per cycle between the first and the last SOP
+    function real rate();
+      if (last_sop <= first_sop) return 0.0;
+      return real'(sops - 1) / real'(last_sop - first_sop);
+    endfunction
+  endclass
+
   // descriptor consumer
   class gec_consumer;
     int ready_pct   = 100;
@@ -262,6 +347,8 @@ package gec_tb_pkg;
     bit mac_gate_reset;
     bit arm_on_cmd;
     bus_t armed_q[$];
+    bus_t inject_q[$];
+    logic irq;
     gec_host host;
     gec_model model;
 

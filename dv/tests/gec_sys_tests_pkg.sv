@@ -1,0 +1,679 @@
+// lint cannot follow class members or narrow uses of int arguments,
+// and the package holds a class named apart from the file
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNDRIVEN */
+/* verilator lint_off DECLFILENAME */
+package gec_sys_tests_pkg;
+  import gec_pkg::*;
+  import gec_env_pkg::*;
+  import gec_tb_pkg::*;
+  import gec_tests_pkg::*;
+
+  localparam int CLEAR_SLACK = 6;
+
+  class gec_sys_tests extends gec_tests;
+    gec_meter   meter;
+    gec_txframe pool      [$];
+    gec_txframe pool_short[$];
+
+    function new(gec_api host_api, gec_mac mac_model, gec_consumer consumer, gec_handles allocator,
+                 gec_meter port_meter);
+      super.new(host_api, mac_model, consumer, allocator);
+      meter = port_meter;
+    endfunction
+
+    function string std_dir();
+      string dir;
+      if (!$value$plusargs("STD_DIR=%s", dir)) dir = "build/tb/std";
+      return dir;
+    endfunction
+
+    function int plusarg_int(string name, int fallback);
+      int v;
+      if ($value$plusargs({name, "=%d"}, v)) return v;
+      return fallback;
+    endfunction
+
+    function int nibble(byte c);
+      if (c >= "0" && c <= "9") return int'(c) - int'("0");
+      if (c >= "a" && c <= "f") return int'(c) - int'("a") + 10;
+      if (c >= "A" && c <= "F") return int'(c) - int'("A") + 10;
+      return -1;
+    endfunction
+
+    // standard frames into the pool, unsent
+    task read_frames_file(string path);
+      int fd = $fopen(path, "r");
+      string line;
+      pool.delete();
+      if (fd == 0) begin
+        api.error($sformatf("cannot open %s", path));
+        return;
+      end
+      while ($fgets(
+          line, fd
+      ) > 0) begin
+        string hex;
+        gec_txframe f;
+        if ($sscanf(line, "%s", hex) != 1 || hex.len() < 2) continue;
+        f = new();
+        f.data = new[hex.len() / 2];
+        foreach (f.data[i]) begin
+          int hi = nibble(hex[2*i]);
+          int lo = nibble(hex[2*i+1]);
+          if (hi < 0 || lo < 0) api.error("bad frame byte");
+          f.data[i] = 8'(16 * hi + lo);
+        end
+        pool.push_back(f);
+      end
+      $fclose(fd);
+      if (pool.size() == 0) api.error($sformatf("no frames in %s", path));
+    endtask
+
+    // ethernet, optional tags, an mpls stack and a pseudowire control word or ipv4 and udp,
+    // in 64 bytes; three tags and seven labels make ten layers
+    function gec_txframe mpls_frame(int tags, int labels, bit ip);
+      gec_txframe f = new();
+      int pos = 12;
+      f.data = new[64];
+      foreach (f.data[i]) f.data[i] = 8'($urandom());
+      f.data[0] = 8'h02;
+      if (tags == 2) begin
+        put16(f.data, pos, 'h88a8);
+        put16(f.data, pos + 2, $urandom_range(1, 4000));
+        pos += 4;
+      end
+      if (tags >= 1) begin
+        put16(f.data, pos, 'h8100);
+        put16(f.data, pos + 2, $urandom_range(1, 4000));
+        pos += 4;
+      end
+      put16(f.data, pos, 'h8847);
+      pos += 2;
+      for (int l = 0; l < labels; l++) begin
+        int label = int'($urandom_range(16, 'hfffff));
+        put8(f.data, pos, label >> 12);
+        put8(f.data, pos + 1, label >> 4);
+        put8(f.data, pos + 2, ((label & 'hf) << 4) | (l == labels - 1 ? 1 : 0));
+        put8(f.data, pos + 3, $urandom_range(1, 255));
+        pos += 4;
+      end
+      if (ip) begin
+        put8(f.data, pos, 'h45);
+        put8(f.data, pos + 9, 17);
+        put16(f.data, pos + 22, $urandom_range(1, 65535));
+      end else begin
+        put16(f.data, pos, 0);
+      end
+      return f;
+    endfunction
+
+    function gec_txframe resized(gec_txframe src, int len);
+      gec_txframe f = new();
+      f.data = new[len];
+      foreach (f.data[i]) f.data[i] = i < src.data.size() ? src.data[i] : 8'($urandom());
+      return f;
+    endfunction
+
+    // standard stacks cut or padded to 64 bytes, and mpls stacks up to ten layers
+    task build_pool64();
+      read_frames_file({std_dir(), "/std.frames"});
+      pool_short.delete();
+      foreach (pool[i]) begin
+        gec_txframe f = new();
+        f.data = new[64];
+        foreach (f.data[j]) f.data[j] = j < pool[i].data.size() ? pool[i].data[j] : 8'd0;
+        pool_short.push_back(f);
+      end
+      for (int tags = 0; tags <= 2; tags++)
+        for (int labels = 1; labels <= 7; labels++)
+          for (int rep = 0; rep < 4; rep++) begin
+            bit ip = (rep % 2 != 0) && 14 + 4 * tags + 4 * labels + 28 <= 64;
+            pool_short.push_back(mpls_frame(tags, labels, ip));
+          end
+    endtask
+
+    task report_target(string name, longint frames);
+      longint lost = frames - meter.frames;
+      $display(
+          "%s: frames %0d, descriptors %0d, classified %0d, unclassified %0d, latency %0d to %0d cycles, %0.3f frames a cycle, up to %0d layers (%0d frames with ten)",
+          name, frames, meter.frames, meter.classified, meter.unclassified, meter.lat_min,
+          meter.lat_max, meter.rate(), meter.layers_max, meter.layer_hist[10]);
+      if (meter.frames != frames)
+        api.error($sformatf("%0d descriptors for %0d frames", meter.frames, frames));
+      if (meter.classified != frames || meter.unclassified != 0)
+        api.error($sformatf("%0d frames unclassified", meter.unclassified + lost));
+      if (meter.lat_min != LATENCY || meter.lat_max != LATENCY)
+        api.error($sformatf(
+                  "latency %0d to %0d, expected %0d", meter.lat_min, meter.lat_max, LATENCY));
+    endtask
+
+    // 64-byte frames at 400GbE
+    task test_target_64b();
+      int n = plusarg_int("FRAMES", 200000);
+      model.log_rules = 0;
+      load_prog_file({std_dir(), "/std.prog"});
+      build_pool64();
+      mac.pace = 1;
+      cons.ready_pct = 100;
+      meter.first_sop = -1;
+      meter.sops = 0;
+      for (int i = 0; i < n; i++) begin
+        mac.send(pool_short[$urandom_range(pool_short.size()-1)].data);
+        while (mac.txq.size() > 16) @(api.tick);
+      end
+      drain();
+      report_target("target_64b", longint'(n));
+    endtask
+
+    // 64 to 1,518-byte frames at 400GbE
+    task test_target_mix();
+      int n = plusarg_int("FRAMES", 200000);
+      load_prog_file({std_dir(), "/std.prog"});
+      read_frames_file({std_dir(), "/std.frames"});
+      mac.pace = 1;
+      cons.ready_pct = 100;
+      meter.first_sop = -1;
+      meter.sops = 0;
+      for (int i = 0; i < n; i++) begin
+        gec_txframe f = resized(pool[$urandom_range(pool.size()-1)], $urandom_range(64, 1518));
+        mac.send(f.data);
+        while (mac.txq.size() > 16) @(api.tick);
+      end
+      drain();
+      report_target("target_mix", longint'(n));
+    endtask
+
+    // per-rule counters after table writes of every kind under traffic
+    task test_target_counters();
+      int n = plusarg_int("WRITES", 10000);
+      int writes = 0;
+      int reads = 0;
+      int clears = 0;
+      int table_reads = 0;
+      int errors_before;
+      bit done = 0;
+      load_random_program();
+      fork
+        while (!done) begin
+          send_random_frame(rand_len());
+          while (mac.txq.size() > 4) @(api.tick);
+        end
+        begin
+          while (writes < n) begin
+            logic [CMD_DATA_W-1:0] v;
+            int r = int'($urandom_range(99));
+            if (r < 12) begin
+              // counters often, so reads and clears meet the traffic
+              int rule = int'($urandom_range(model.rule_num - 1));
+              int op = int'($urandom_range(2));
+              if (op == O_WRITE) begin
+                api.tbl_write(T_COUNTER, rule, CMD_DATA_W'({
+                              32'($urandom()), 32'($urandom()), 32'd0, 32'($urandom_range(1000))}));
+                writes++;
+              end else begin
+                api.tbl_read(T_COUNTER, rule, op, v);
+                if (op == O_READ) reads++;
+                else clears++;
+              end
+            end else if (r < 20) begin
+              int tbl = int'($urandom_range(T_DEFAULT));
+              api.tbl_check(tbl, tbl == T_START || tbl == T_DEFAULT ? 0 : int'($urandom_range(
+                            model.table_size(tbl) - 1)));
+              table_reads++;
+            end else begin
+              // writes only, every table
+              int tbl_pick = int'($urandom_range(6));
+              case (tbl_pick)
+                0: api.tbl_write(T_UCODE, $urandom_range(model.uc_num - 1), rand_ucode());
+                1: api.tbl_write(T_JUMP, $urandom_range(model.jt_num - 1), rand_jump());
+                2: api.tbl_write(T_START, 0, CMD_DATA_W'($urandom_range(model.uc_num - 1)));
+                3: api.tbl_write(T_CRIT, rand_crit_idx(), rand_crit());
+                4: api.tbl_write(T_RULE, $urandom_range(model.rule_num - 1), rand_rule());
+                5: api.tbl_write(T_ACTION, $urandom_range(model.rule_num - 1), rand_action());
+                default: api.tbl_write(T_DEFAULT, 0, CMD_DATA_W'({$urandom(), $urandom()}));
+              endcase
+              writes++;
+            end
+          end
+          done = 1;
+        end
+      join
+      wait_mac_drained();
+      api.wait_cycles(200);
+      errors_before = api.errors + model.errors;
+      check_all_counters();
+      $display(
+          "target_counters: %0d table writes, %0d counter reads, %0d read-and-clears, %0d other table reads, %0d frames released, %0d with a rule, %0d of %0d counters equal to the model",
+          writes, reads, clears, table_reads, model.frames_released, model.frames_rule,
+          model.rule_num - (api.errors + model.errors - errors_before), model.rule_num);
+    endtask
+
+    // statistics and interrupts
+    task check_irq(string where);
+      logic [31:0] st;
+      logic [31:0] en;
+      api.wait_cycles(MODEL_LAG + 4);
+      api.reg_read(REG_IRQ_STATUS, st);
+      api.reg_read(REG_IRQ_ENABLE, en);
+      if (st !== 32'(model.irq_status))
+        api.error($sformatf("%s: IRQ_STATUS %b, expected %b", where, st, model.irq_status));
+      if (en !== 32'(model.irq_enable))
+        api.error($sformatf("%s: IRQ_ENABLE %b, expected %b", where, en, model.irq_enable));
+      if (api.irq !== |(model.irq_status & model.irq_enable))
+        api.error($sformatf(
+                  "%s: o_irq %b with status %b enable %b",
+                  where,
+                  api.irq,
+                  model.irq_status,
+                  model.irq_enable
+                  ));
+    endtask
+
+    task clear_irq(logic [31:0] bits, string where);
+      api.reg_wr(REG_IRQ_STATUS, bits);
+      check_irq(where);
+    endtask
+
+    task check_all_stats(string where);
+      int errors_prior = api.errors;
+      api.wait_cycles(MODEL_LAG + 4);
+      api.check_stats();
+      if (api.errors != errors_prior) $display("statistics differ after %s", where);
+    endtask
+
+    // one segment of a scripted frame: ipv4 ethertype in the first
+    function void put_seg(ref bus_t b, input int k, input bit sop, input bit eop, input bit err,
+                          input int empty = 0);
+      b.valid[k] = 1;
+      b.sop[k]   = sop;
+      b.eop[k]   = eop;
+      b.err[k]   = eop && err;
+      b.data[k]  = {16{$urandom()}};
+      if (sop) begin
+        b.data[k][12*8+:16] = 16'h0008;
+        b.data[k][14*8+:8] = 8'h45;
+        b.handle[k] = handles.alloc();
+      end
+      if (eop) b.empty[k] = EMPTY_W'(empty);
+    endfunction
+
+    // a frame of one cycle
+    function void script_frame(ref bus_t q[$], input int segs, input bit eop, input bit err);
+      bus_t b = '0;
+      for (int k = 0; k < segs; k++) put_seg(b, k, k == 0, eop && k == segs - 1, err, 7 * k);
+      q.push_back(b);
+    endfunction
+
+    // sop inside an open frame, in the same cycle and in the next one
+    function void script_bus_error(ref bus_t q[$]);
+      bus_t b = '0;
+      put_seg(b, 0, 1, 0, 0);
+      put_seg(b, 1, 0, 0, 0);
+      put_seg(b, 2, 0, 0, 0);
+      put_seg(b, 3, 1, 1, 0, 5);
+      q.push_back(b);
+      b = '0;
+      put_seg(b, 0, 1, 0, 0);
+      put_seg(b, 1, 0, 0, 0);
+      q.push_back(b);
+      b = '0;
+      put_seg(b, 0, 1, 1, 1, 20);
+      put_seg(b, 1, 1, 0, 0);
+      q.push_back(b);
+      b = '0;
+      put_seg(b, 0, 1, 1, 0, 3);
+      q.push_back(b);
+    endfunction
+
+    function void script_stray(ref bus_t q[$], input int segs);
+      for (int s = 0; s < segs; s++) begin
+        bus_t b = '0;
+        for (int k = 0; k < SEG_NUM; k++) begin
+          b.valid[k] = 1'($urandom_range(1));
+          b.eop[k]   = $urandom_range(3) == 0;
+          b.data[k]  = {16{$urandom()}};
+        end
+        if (b.valid == '0) b.valid[0] = 1;
+        q.push_back(b);
+      end
+    endfunction
+
+    task run_script(bus_t q[$]);
+      while (mac.busy()) @(api.tick);
+      api.inject_q = q;
+      while (api.inject_q.size() > 0) @(api.tick);
+    endtask
+
+    task test_stats_irq();
+      logic [31:0] v;
+      logic [1:0] resp;
+      bus_t q[$];
+      load_basic_program();
+      check_irq("program load");
+      api.reg_wr(REG_IRQ_ENABLE, 32'h7f);
+      check_irq("all enabled");
+      api.reg_wr(REG_IRQ_ENABLE, 32'h0);
+      check_irq("none enabled");
+      api.reg_wr(REG_IRQ_ENABLE, 32'(1 << IRQ_CMD_DONE));
+      check_irq("cmd done enabled");
+      clear_irq(32'h0, "write of zeros");
+      clear_irq(32'(1 << IRQ_CMD_DONE), "cmd done cleared");
+      api.reg_wr(REG_IRQ_ENABLE, 32'h7f);
+
+      // refused command
+      api.cmd_issue(T_RULE, O_READ_CLEAR, 0, RESP_SLVERR);
+      check_irq("refused command");
+      clear_irq(32'h7f, "all cleared");
+
+      // mac errors
+      for (int i = 0; i < 40; i++) begin
+        byte unsigned d[];
+        make_frame(d, $urandom_range(1) != 0 ? 64 : $urandom_range(65, 700), 1'($urandom_range(1)),
+                   17, 53);
+        mac.send(d, $urandom_range(2) == 0);
+      end
+      drain();
+      check_all_stats("mac errors");
+      check_irq("mac errors");
+
+      // sop inside a frame, then segments outside any frame
+      q.delete();
+      script_bus_error(q);
+      run_script(q);
+      drain();
+      check_all_stats("bus error");
+      check_irq("bus error");
+      clear_irq(32'(1 << IRQ_BUS_ERROR), "bus error cleared");
+      q.delete();
+      script_stray(q, 6);
+      run_script(q);
+      drain();
+      check_all_stats("discard");
+      check_irq("discard");
+      clear_irq(32'(1 << IRQ_DISCARD) | 32'(1 << IRQ_CMD_DONE), "discard cleared");
+
+      // demoted and lost under a long stall, bypassed in an unpaced burst
+      fork
+        for (int i = 0; i < 1200; i++) begin
+          send_frame(64, 1'($urandom_range(1)), 17, 53);
+          while (mac.txq.size() > 8) @(api.tick);
+        end
+        begin
+          api.wait_cycles(100);
+          cons.stall_left = 160;
+        end
+      join
+      drain();
+      check_all_stats("stall");
+      check_irq("stall");
+      if (model.irq_status[IRQ_LOST] !== 1'b1 || model.irq_status[IRQ_DEMOTED] !== 1'b1)
+        api.error("stall did not demote and lose frames");
+      clear_irq(32'(1 << IRQ_LOST), "lost cleared");
+      clear_irq(32'(1 << IRQ_DEMOTED), "demoted cleared");
+      mac.pace = 0;
+      for (int i = 0; i < 200; i++) send_frame(64, 0, 17, 53);
+      drain();
+      mac.pace = 1;
+      check_all_stats("burst");
+      check_irq("burst");
+      if (model.irq_status[IRQ_BYPASS] !== 1'b1) api.error("burst did not bypass frames");
+
+      // clear with an event pending in the same write, then partial enables
+      api.reg_wr(REG_IRQ_ENABLE, 32'(1 << IRQ_BYPASS));
+      check_irq("bypass enabled");
+      api.reg_write(REG_IRQ_ENABLE, 32'hffff_ff00, resp, 4'b1110);
+      check_irq("enable upper bytes only");
+      clear_irq(32'hffff_ffff, "all cleared");
+      api.reg_wr(REG_IRQ_ENABLE, 32'h7f);
+
+      // statistics clear in mid-traffic: each statistic must hold the events from a cycle near
+      // the write on, because the events reach the statistics at unit-specific delays
+      for (int rep = 0; rep < 6; rep++) begin
+        logic [STAT_W-1:0] snap[STAT_NUM][CLEAR_SLACK*2+1];
+        logic [STAT_W-1:0] got;
+        logic [31:0] lo;
+        logic [31:0] hi;
+        fork
+          for (int i = 0; i < 300; i++) begin
+            byte unsigned d[];
+            make_frame(d, ($urandom_range(3) == 0) ? $urandom_range(20, 63) : 64, 1'($urandom_range(
+                       1)), $urandom_range(1) != 0 ? 17 : 6, $urandom_range(1) != 0 ? 53 : 80);
+            mac.send(d, $urandom_range(9) == 0);
+            while (mac.txq.size() > 8) @(api.tick);
+          end
+          begin
+            int at;
+            api.wait_cycles($urandom_range(30, 150));
+            if (rep >= 4) cons.stall_left = 50 + 30 * rep;
+            api.reg_wr(REG_CTRL, 32'h1);
+            api.wait_cycles(MODEL_LAG + CLEAR_SLACK + 4);
+            at = model.last_clear_cyc;
+            for (int k = 0; k < STAT_NUM; k++)
+            for (int d = -CLEAR_SLACK; d <= CLEAR_SLACK; d++)
+            snap[k][d+CLEAR_SLACK] = model.total_ring[(at+d-1)%256][k];
+          end
+        join
+        drain();
+        api.wait_cycles(MODEL_LAG + 4);
+        for (int k = 0; k < STAT_NUM; k++) begin
+          logic [STAT_W-1:0] total = model.stats_cleared[k] + model.stats[k];
+          int first = 99;
+          int last = -99;
+          api.reg_read(REG_STAT + 12'(8 * k), lo);
+          api.reg_read(REG_STAT + 12'(8 * k + 4), hi);
+          got = {hi, lo};
+          for (int d = -CLEAR_SLACK; d <= CLEAR_SLACK; d++)
+          if (got == total - snap[k][d+CLEAR_SLACK]) begin
+            if (d < first) first = d;
+            last = d;
+          end
+          if (first == 99)
+            api.error($sformatf(
+                      "STAT[%0d] %0d after a clear in traffic, expected %0d to %0d",
+                      k,
+                      got,
+                      total - snap[k][2*CLEAR_SLACK],
+                      total - snap[k][0]
+                      ));
+          else if (rep == 0)
+            $display(
+                "STAT[%0d] after a clear in traffic: counts from %0d to %0d cycles after the write",
+                k,
+                first,
+                last
+            );
+        end
+        api.reg_wr(REG_CTRL, 32'h1);
+        check_all_stats("idle clear");
+      end
+      for (int i = 0; i < 300; i++)
+        send_frame($urandom_range(64, 400), 1'($urandom_range(1)), 17, $urandom_range(1
+                   ) != 0 ? 53 : 80);
+      drain();
+      check_all_stats("traffic after clear");
+      check_irq("end");
+    endtask
+
+    // reset and the first cycle after it
+    task reset_with(int cycles);
+      api.mac_gate_reset = 1;
+      api.rst_hold = cycles;
+      while (api.rst_n) @(api.tick);
+      mac.flush();
+      mac.wire_end = 0;
+    endtask
+
+    task test_reset_first();
+      logic [31:0] v;
+      logic [ 1:0] resp;
+      meter.keep = 1;
+      load_basic_program();
+      for (int rep = 0; rep < 4; rep++) begin
+        bus_t q [$];
+        int   h;
+        for (int i = 0; i < 100; i++) send_frame(64, 1'($urandom_range(1)), 17, 53);
+        api.wait_cycles($urandom_range(10, 60));
+        reset_with(3 + rep);
+
+        // queued while in reset, driven in the first cycle after it
+        script_frame(q, 1, 1, 0);
+        h = int'(q[0].handle[0]);
+        api.inject_q = q;
+        case (rep)
+          0: begin
+            api.reg_write(REG_IRQ_ENABLE, 32'h55, resp);
+            if (resp !== RESP_OKAY) api.error("first-cycle write refused");
+            api.reg_read(REG_IRQ_ENABLE, v);
+            if (v !== 32'h55) api.error($sformatf("IRQ_ENABLE %h after first-cycle write", v));
+          end
+          1: begin
+            api.reg_read(REG_ID, v);
+            if (v !== ID_VALUE) api.error($sformatf("ID %h in the first cycle", v));
+          end
+          2: begin
+            api.reg_write(REG_DATA, 32'h3, resp);
+            if (resp !== RESP_OKAY) api.error("first-cycle DATA write refused");
+            api.cmd_issue(T_START, O_WRITE, 0);
+            api.wait_not_busy();
+            api.tbl_check(T_START, 0);
+          end
+          default: begin
+            api.cmd_issue(T_START, O_READ, 0);
+            api.wait_not_busy();
+          end
+        endcase
+        api.mac_gate_reset = 0;
+        drain();
+        if (!meter.kept.exists(h)) api.error("no descriptor for the first-cycle frame");
+        else if (meter.kept[h].seq !== '0 || meter.kept[h].length !== len_t'(64))
+          api.error($sformatf(
+                    "first-cycle frame: seq %0d length %0d", meter.kept[h].seq, meter.kept[h].length
+                    ));
+        load_basic_program();
+        check_all_stats("reset");
+      end
+      api.reg_read(REG_STATUS, v);
+      if (v[0] !== 1'b0) api.error("BUSY after reset");
+    endtask
+
+    // reset while a command is in flight, at every point of its path
+    task test_reset_cmd();
+      logic [ 1:0] resp;
+      logic [31:0] v;
+      for (int rep = 0; rep < 12; rep++) begin
+        int tbl;
+        load_basic_program();
+        for (int i = 0; i < 60; i++) send_frame(64, 1'($urandom_range(1)), 17, 53);
+        api.wait_cycles(20);
+        tbl = int'($urandom_range(T_COUNTER));
+        api.stage(tbl, rule_entry({0, 64}));
+        fork
+          api.reg_write(REG_CMD, cmd_word(tbl, tbl == T_COUNTER ? O_READ_CLEAR : O_WRITE, 0), resp);
+          begin
+            api.wait_cycles(2 + 5 * rep);
+            reset_with(2);
+          end
+        join
+        api.mac_gate_reset = 0;
+        api.wait_cycles(2);
+        api.reg_read(REG_STATUS, v);
+        if (v[0] !== 1'b0) api.error($sformatf("BUSY after reset, table %0d", tbl));
+        drain();
+        // every table empty again
+        api.tbl_check(tbl, 0);
+        api.tbl_check(T_RULE, 0);
+        for (int i = 0; i < 20; i++) send_frame(64, 0, 17, 53);
+        drain();
+        check_all_stats("reset in a command");
+      end
+    endtask
+
+    // reset while the consumer holds the stream
+    task test_reset_bp();
+      for (int rep = 0; rep < 4; rep++) begin
+        load_basic_program();
+        fork
+          for (int i = 0; i < 600; i++) begin
+            send_frame(64, 1'($urandom_range(1)), 17, 53);
+            while (mac.txq.size() > 8) @(api.tick);
+          end
+          begin
+            api.wait_cycles(100);
+            cons.stall_left = 40 + 40 * rep;
+            api.wait_cycles(20 + 30 * rep);
+            reset_with(2 + rep);
+            api.mac_gate_reset = 0;
+          end
+        join
+        drain();
+        load_basic_program();
+        for (int i = 0; i < 100; i++) send_frame(64, 1'($urandom_range(1)), 17, 53);
+        drain();
+        check_all_stats("reset under backpressure");
+        for (int r = 0; r < 4; r++) api.cnt_read(r, 0);
+      end
+    endtask
+
+    // a mac that stalls inside the first 256 bytes of a frame
+    task test_capture_late();
+      load_basic_program();
+      for (int rep = 0; rep < 20; rep++) begin
+        bus_t q[$];
+        bus_t b = '0;
+        int segs = int'($urandom_range(2, 8));
+        int gap = int'($urandom_range(2, 4));
+        put_seg(b, 0, 1, 0, 0);
+        q.push_back(b);
+        repeat (gap) q.push_back('0);
+        for (int k = 1; k < segs; k++) begin
+          b = '0;
+          put_seg(b, 0, 0, k == segs - 1, 0, 4);
+          q.push_back(b);
+        end
+        run_script(q);
+        send_frame(64, 0, 17, 53);
+        wait_mac_drained();
+        api.wait_cycles($urandom_range(5));
+      end
+      drain();
+      check_all_stats("late capture");
+    endtask
+
+    // deep header queue, unpaced bursts past the age limit
+    task test_age_limit();
+      load_basic_program();
+      mac.pace = 0;
+      for (int burst = 0; burst < 12; burst++) begin
+        int n = int'($urandom_range(60, 240));
+        for (int i = 0; i < n; i++)
+        send_frame(($urandom_range(3) == 0) ? $urandom_range(42, 64) : 64, 1'($urandom_range(1)),
+                   ($urandom_range(1) != 0) ? 17 : 6, ($urandom_range(1) != 0) ? 53 : 80);
+        wait_mac_drained();
+        api.wait_cycles($urandom_range(40));
+      end
+      drain();
+      $display("age limit: %0d frames bypassed at the age limit, %0d for a full queue",
+               model.stats[STAT_BYPASS_AGE], model.stats[STAT_BYPASS_QFULL]);
+      if (model.stats[STAT_BYPASS_AGE] == 0) api.error("no frame reached the age limit");
+      for (int r = 0; r < 4; r++) api.cnt_read(r, 0);
+    endtask
+
+    task run_test(string name);
+      case (name)
+        "target_64b": test_target_64b();
+        "target_mix": test_target_mix();
+        "target_counters": test_target_counters();
+        "stats_irq": test_stats_irq();
+        "reset_first": test_reset_first();
+        "reset_cmd": test_reset_cmd();
+        "reset_bp": test_reset_bp();
+        "age_limit": test_age_limit();
+        "capture_late": test_capture_late();
+        default: super.run_test(name);
+      endcase
+    endtask
+
+  endclass
+
+endpackage

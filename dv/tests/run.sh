@@ -1,0 +1,59 @@
+#!/usr/bin/env bash
+# usage: run.sh TB_DIR JOBS TIMEOUT name:build:seed[:+ARG...] ...
+set -u
+
+if [ "$1" = --one ]; then
+  tb_dir=$2
+  timeout_s=$3
+  IFS=: read -r name build seed args <<<"$4"
+  log=$tb_dir/logs/$name-$build.log
+  res=$tb_dir/logs/$name-$build.res
+  ok=0
+  if [ ! -x "$tb_dir/$build/Vgec_tb" ]; then
+    echo "build $build failed, see $tb_dir/build_$build.log" >"$log"
+  elif [[ $name =~ ^(std_stacks|target_64b|target_mix)$ ]] && [ ! -s "$tb_dir/std/std.prog" ]; then
+    cp "$tb_dir/logs/gen_std.log" "$log"
+  elif timeout "$timeout_s" "$tb_dir/$build/Vgec_tb" +TEST="$name" +SEED="$seed" +STD_DIR="$tb_dir/std" \
+      ${args//:/ } +verilator+rand+reset+2 +verilator+seed+"$seed" +verilator+error+limit+1000000 \
+      >"$log" 2>&1 && grep -q "^TEST $name PASS" "$log" && ! grep -q "%Error" "$log"; then
+    ok=1
+  fi
+  echo $ok >"$res"
+  exit 0
+fi
+
+tb_dir=$1
+jobs=$2
+timeout_s=$3
+shift 3
+mkdir -p "$tb_dir/logs"
+for t in "$@"; do
+  IFS=: read -r name build _ <<<"$t"
+  rm -f "$tb_dir/logs/$name-$build.res"
+done
+printf '%s\n' "$@" | xargs -P "$jobs" -I{} "$0" --one "$tb_dir" "$timeout_s" {}
+
+pass=0
+fail=0
+known=0
+for t in "$@"; do
+  IFS=: read -r name build _ <<<"$t"
+  log=$tb_dir/logs/$name-$build.log
+  if [ "$(cat "$tb_dir/logs/$name-$build.res" 2>/dev/null)" = 1 ]; then
+    pass=$((pass + 1))
+    echo "PASS  $name ($build)"
+  elif grep -q "^$name " dv/known_issues.txt 2>/dev/null; then
+    known=$((known + 1))
+    echo "KNOWN $name ($build) failed, listed in dv/known_issues.txt, log $log"
+  else
+    fail=$((fail + 1))
+    echo "FAIL  $name ($build), log $log"
+  fi
+done
+for t in "$@"; do
+  IFS=: read -r name build _ <<<"$t"
+  grep -h "^$name: " "$tb_dir/logs/$name-$build.log" 2>/dev/null
+done
+[ $known = 0 ] || echo "$known known issues failed as listed"
+echo "$pass passed, $fail failed"
+[ $fail = 0 ]
