@@ -692,7 +692,9 @@ Statistics and interrupts
      - OVERSIZE
      - Frames released as oversize
 
-Statistics are 64 bits and wrap. Each statistic has its own high-word latch,
+Statistics are 64 bits and wrap. An event is counted within six cycles of
+the port cycle in which it occurs, so a STATS_CLEAR separates events only to
+that precision. Each statistic has its own high-word latch,
 which STATS_CLEAR leaves alone and reset clears. A STATS_CLEAR in the same cycle as an event
 clears first and then counts the event.
 
