@@ -562,6 +562,20 @@ module tb_csr;
   logic events_on = 1'b1;
   logic one_desc = 1'b0;
 
+  // cycle watchdog: the host must see a handshake at least this often
+  localparam int WATCHDOG_CYCLES = 20000;
+  int idle_cycles = 0;
+
+  always @(posedge clk) begin
+    if ((awvalid && awready) || (wvalid && wready) || (bvalid && bready) ||
+        (arvalid && arready) || (rvalid && rready)) begin
+      idle_cycles <= 0;
+    end else begin
+      idle_cycles <= idle_cycles + 1;
+    end
+    if (idle_cycles > WATCHDOG_CYCLES) $fatal(1, "FAIL tb_csr: watchdog, no handshake for %0d cycles", WATCHDOG_CYCLES);
+  end
+
   always @(negedge clk) begin
     cycle <= cycle + 1;
     if (one_desc) begin
