@@ -34,6 +34,7 @@ elab:
 	@echo "elab passed"
 
 -include dv/tests.mk
+-include dv/mutants/mutants.mk
 
 ifeq ($(wildcard dv/tests.mk),)
 test:
