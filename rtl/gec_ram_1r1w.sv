@@ -12,9 +12,9 @@ module gec_ram_1r1w #(
     input  logic [ WIDTH-1:0] i_wdata
 );
 
-  // A read of the address written in the same cycle returns the old entry.
-  // Callers forward the new value themselves, so the macro's own behaviour
-  // for that collision is never used.
+  // A read of the address written in the same cycle returns the old entry in
+  // the behavioral model and is undefined in the macros. Callers forward the
+  // new value themselves, so neither result is ever used.
 
 `ifdef GEC_ASAP7_MACROS
 
