@@ -18,7 +18,7 @@ MODEL_TIMEOUT := 300
 
 SYNTH_UNITS ?= gec_ing gec_prs gec_ptb gec_crt gec_rul gec_act gec_out gec_csr
 
-.PHONY: lint elab test model synth clean
+.PHONY: lint elab test model synth formal mutants clean
 
 lint:
 	$(VERILATOR_LINT)
@@ -35,6 +35,7 @@ elab:
 
 -include dv/tests.mk
 -include dv/mutants/mutants.mk
+-include dv/formal/formal.mk
 
 ifeq ($(wildcard dv/tests.mk),)
 test:

@@ -1,0 +1,22 @@
+bind gec_csr gec_csr_props u_props (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_axil_awvalid(i_axil_awvalid),
+    .o_axil_awready(o_axil_awready),
+    .i_axil_awaddr (i_axil_awaddr),
+    .i_axil_wvalid (i_axil_wvalid),
+    .o_axil_wready (o_axil_wready),
+    .i_axil_wdata  (i_axil_wdata),
+    .o_axil_bvalid (o_axil_bvalid),
+    .i_axil_bready (i_axil_bready),
+    .o_axil_bresp  (o_axil_bresp),
+    .o_cmd         (o_cmd),
+    .o_cmd_data    (o_cmd_data),
+    .o_tok_req     (o_tok_req),
+    .i_ptb_done    (i_ptb_done),
+    .i_crt_done    (i_crt_done),
+    .i_rul_done    (i_rul_done),
+    .i_act_done    (i_act_done),
+    .i_out_done    (i_out_done),
+    .i_tok_exit    (i_tok_exit)
+);
