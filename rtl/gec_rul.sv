@@ -40,6 +40,10 @@ module gec_rul
   logic                                                         cmd_hit;
   logic                                                         cmd_write;
   rule_t                                                        cmd_wdata;
+  rule_idx_t                                                    read_addr;
+  logic       [ RULE_MAX-1:0]                                   valid_all;
+  logic       [ RULE_MAX-1:0][  CRIT_MAX-1:0]                   mask_all;
+  logic       [ RULE_MAX-1:0][  CRIT_MAX-1:0]                   value_all;
   rule_t                                                        read_entry;
   logic                                                         done_r;
   rule_t                                                        rdata_r;
@@ -90,14 +94,15 @@ module gec_rul
   end
 
   // table read
-  always_comb begin
-    read_entry = '0;
-    for (int rule = 0; rule < RULE_NUM; rule++) begin
-      if ((i_cmd.addr[RULE_IDX_W-1:0] == RULE_IDX_W'(rule)) && valid_r[rule]) begin
-        read_entry = '{valid: 1'b1, mask: mask_r[rule], value: value_r[rule]};
-      end
-    end
-  end
+  // The entry is indexed rather than found by a compare loop, which synthesis
+  // keeps as a priority chain as long as the rule count.
+  assign read_addr = i_cmd.addr[RULE_IDX_W-1:0];
+  assign valid_all = RULE_MAX'(valid_r);
+  assign mask_all = (RULE_MAX * CRIT_MAX)'(mask_r);
+  assign value_all = (RULE_MAX * CRIT_MAX)'(value_r);
+  assign read_entry = valid_all[read_addr] ?
+      '{valid: 1'b1, mask: mask_all[read_addr], value: value_all[read_addr]}
+      : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
