@@ -61,7 +61,8 @@ the unfixed design. A second review of the plan added DR11 to DR15.
      - Three cycles per stage: shifter and microcode read, extraction with
        scale multiply and TCAM compare, priority select with bias and cursor
        add.
-     - ``make synth`` (see README for the figures)
+     - ``make synth`` at full size, not yet run for the parse lanes and the
+       rules, which do not fit this machine flat (README, Known issues)
    * - DR7
      - With two valid bitmaps for three stores, a hit in lane 0 marked a
        counter valid that lane 1's bank had never written.

@@ -109,7 +109,10 @@ Unit testbenches
 Each unit also has a testbench of its own in ``dv/unit``, with expected
 values worked out from the specification or a behavioral model in the
 testbench. They are run by ``make -C dv/unit/<unit> test`` (``run.sh`` for
-``gec_ing``) and are not part of ``make test``.
+``gec_ing``). They are not part of ``make test``, but ``make mutants`` runs
+each of them on an unmutated copy before it counts a kill, and ``make
+formal`` runs four of them with the formal properties bound in as concurrent
+assertions.
 
 Models and mutants
 ------------------
