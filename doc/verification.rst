@@ -40,7 +40,8 @@ Every build runs with assertions on and from random initial state
 (``--x-initial unique``, ``+verilator+rand+reset+2`` and a seed per test).
 Tests use fixed seeds. The *small* build has 4 parse stages, 16 jump entries,
 16 microcode words, 4 criteria per bank and 16 rules. The *full* build has
-the shipped sizes.
+the shipped sizes. The *hq64* build has ten stages, small tables and 64
+header queue entries, so that legal traffic can reach the age limit.
 
 Top-level tests
 ---------------
@@ -58,10 +59,10 @@ Top-level tests
      - small, full
      - Random frames and random microcode programs, random table accesses under traffic, gaps
    * - ``burst4``
-     - small
+     - small, full
      - Four frames a cycle with SOP and EOP in one segment, queue-full bypass
    * - ``inband``
-     - small
+     - small, full
      - Every table written and read under traffic, frame by frame against the model
    * - ``stage_next``
      - small
@@ -102,6 +103,33 @@ Top-level tests
    * - ``std_stacks``
      - full
      - Standard stacks up to ten layers against the model and tshark
+   * - ``target_64b``
+     - full
+     - 200,000 frames of 64 bytes at line rate, stacks up to ten layers, all classified at 72 cycles
+   * - ``target_mix``
+     - full
+     - 20,000 frames of 64 to 1,518 bytes at line rate (200,000 in ``make test-long``)
+   * - ``target_counters``
+     - small
+     - 10,000 table writes under traffic, every counter against the model
+   * - ``stats_irq``
+     - small
+     - MAC errors, bus errors, discards, demotion, loss and bypass against every statistic, STATS_CLEAR, IRQ_STATUS, IRQ_ENABLE and ``o_irq``
+   * - ``reset_first``
+     - small
+     - A frame and each kind of host access in the first cycle after reset
+   * - ``reset_cmd``
+     - small
+     - Reset at twelve points along a command's path, for every table
+   * - ``reset_bp``
+     - small
+     - Reset during consumer stalls
+   * - ``age_limit``
+     - hq64
+     - Dispatch age limit on a build with 64 header queue entries
+   * - ``capture_late``
+     - small
+     - A MAC that breaks the capture rule inside a frame's first 256 bytes
 
 Unit testbenches
 ----------------
