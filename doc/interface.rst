@@ -110,8 +110,9 @@ Ports
 
 All outputs are driven from flops. The AXI4-Lite ready and valid outputs,
 ``o_axis_tvalid`` and ``o_irq`` are also gated by ``i_rst_n``, so that they
-are low in every cycle of reset, the first included. The AXI4-Lite ``awprot`` and ``arprot``
-signals are not present, because the block has one security domain.
+are low in every cycle of reset, the first included. The AXI4-Lite
+``awprot`` and ``arprot`` signals are not present, because the block has one
+security domain.
 
 Ingress bus
 -----------
