@@ -226,8 +226,9 @@ first later frame would see it. The rule holds for bypassed frames too: they
 take the default action that their place in the order gives them.
 
 The token is dispatched to both lanes in one cycle with no frame. Each table
-is applied or sampled at its own access point, and its owner then reports
-completion, which clears ``STATUS.BUSY``.
+is applied or sampled at its own access point. The command completes, and
+``STATUS.BUSY`` clears, once the owner has reported and the token has left
+the lanes.
 
 .. list-table::
    :header-rows: 1
@@ -309,8 +310,8 @@ example) raises truncation when the frame ends exactly at the header end.
 
 A layer that raises an exception still counts and still writes its in-range
 fields. Its offset is recorded, modulo 256, so a layer that starts at byte
-256 (and always faults) reports offset 0. The frame is classified on the containers
-collected so far. At most one exception flag is set per frame.
+256 (and always faults) reports offset 0. The frame is classified on the
+containers collected so far. At most one exception flag is set per frame.
 
 The jump TCAM entry e matches when it is valid and ``((key ^ e.key) &
 e.mask) == 0``. Only the lowest matching entry counts.
