@@ -18,8 +18,15 @@ TB_VFLAGS    := --binary --timing --timescale 1ns/1ps --assert --x-initial uniqu
 # Assertion failures do not stop a test, so that its log shows every fault, and
 # any of them fails it.
 
-# test name, build, seed
+# test name, build, seed; the longest runs first, so that they overlap the rest
 TB_TESTS := \
+	target_counters:full:38 \
+	target_counters:small:21 \
+	target_64b:full:19 \
+	target_mix:full:20:+FRAMES=20000 \
+	stall_loss:full:36 \
+	stall_cmd:full:37 \
+	stall_edge:full:35 \
 	smoke:small:1 \
 	random:small:2 \
 	burst4:small:3 \
@@ -38,9 +45,6 @@ TB_TESTS := \
 	crit_unwritten:small:16 \
 	random:full:17 \
 	std_stacks:full:18 \
-	target_64b:full:19 \
-	target_mix:full:20:+FRAMES=20000 \
-	target_counters:small:21 \
 	stats_irq:small:22 \
 	reset_first:small:23 \
 	reset_cmd:small:24 \
@@ -48,7 +52,12 @@ TB_TESTS := \
 	inband:full:26 \
 	burst4:full:27 \
 	age_limit:hq64:28 \
-	capture_late:small:29
+	capture_late:small:29 \
+	backpressure:full:30 \
+	counters:full:31 \
+	reset_mid:full:32 \
+	dflt_split:full:33 \
+	cnt_reset:full:34
 
 # the full-length mix, outside CI
 TB_LONG_TESTS := target_mix:full:20

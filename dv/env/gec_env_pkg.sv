@@ -13,6 +13,10 @@ package gec_env_pkg;
   localparam int RELEASE_AT = 70;
   localparam int ERR_PRINT_MAX = 20;
 
+  // output queue capacities
+  localparam int REC_QUEUE_CAP = 1032;
+  localparam int RES_QUEUE_CAP = 64;
+
   // every port in one cycle
   typedef struct packed {
     logic                             rst_n;
@@ -196,6 +200,7 @@ package gec_env_pkg;
 
     // output path
     gec_exp recq[$];
+    int recq_peak;
     int res_count;
     gec_exp out_reg[$];
     bit out_valid;
@@ -777,7 +782,7 @@ package gec_env_pkg;
       if (f.mac_err) stats[STAT_MAC_ERR]++;
       if (oversize) stats[STAT_OVERSIZE]++;
       // entries popped in this cycle still count as taken
-      if (recq.size() + rec_popped >= REC_FIFO_DEPTH) begin
+      if (recq.size() + rec_popped >= REC_QUEUE_CAP) begin
         stats[STAT_LOST]++;
         irq_status[IRQ_LOST] = 1;
         frames_lost++;
@@ -794,7 +799,7 @@ package gec_env_pkg;
       e.t = f.t;
       if (f.cause != CAUSE_NONE) begin
         d.cause = f.cause;
-      end else if (res_count + res_popped >= RES_FIFO_DEPTH) begin
+      end else if (res_count + res_popped >= RES_QUEUE_CAP) begin
         d.cause = CAUSE_DEMOTED;
         stats[STAT_DEMOTED]++;
         irq_status[IRQ_DEMOTED] = 1;
@@ -825,6 +830,7 @@ package gec_env_pkg;
       end
       e.desc = d;
       recq.push_back(e);
+      if (recq.size() + rec_popped > recq_peak) recq_peak = recq.size() + rec_popped;
       if (log_rules) rule_log[f.seq] = !e.classified ? -2 : f.rule_hit ? f.rule : -1;
     endfunction
 

@@ -37,25 +37,56 @@ package gec_tb_pkg;
   class gec_handles;
     bit out[int];
     int errors;
+    int allocated;
     int returned;
+    int by_desc;
     int lost;
+    // losses reported by the model are held until the stream has settled, so that the
+    // handles missing from the stream are found on their own and compared with them
+    bit hold_lost;
+    bit lost_held[int];
 
     function logic [HANDLE_W-1:0] alloc();
       int h;
       do h = int'($urandom() & 32'hffff); while (out.exists(h));
       out[h] = 1;
+      allocated++;
       return HANDLE_W'(h);
     endfunction
 
+    function void error(string msg);
+      errors++;
+      if (errors <= 10) $display("ERROR handles: %s", msg);
+    endfunction
+
     function void give_back(logic [HANDLE_W-1:0] h, string how);
+      if (how == "lost" && hold_lost) begin
+        lost_held[int'(h)] = 1;
+        return;
+      end
       if (!out.exists(int'(h))) begin
-        errors++;
-        if (errors <= 10) $display("ERROR handles: %s handle %h not outstanding", how, h);
+        error($sformatf("%s handle %h not outstanding", how, h));
         return;
       end
       out.delete(int'(h));
       if (how == "lost") lost++;
       else returned++;
+      if (how == "desc") by_desc++;
+    endfunction
+
+    // every handle still out is missing from the stream and must be one the model lost
+    function int settle_lost();
+      int missing = out.size();
+      foreach (lost_held[h])
+      if (!out.exists(h)) error($sformatf("handle %h lost in the model, seen in the stream", h));
+      foreach (out[h]) begin
+        if (!lost_held.exists(h)) error($sformatf("handle %h missing, not lost in the model", h));
+        else lost++;
+      end
+      out.delete();
+      lost_held.delete();
+      hold_lost = 0;
+      return missing;
     endfunction
   endclass
 
@@ -176,6 +207,9 @@ package gec_tb_pkg;
     longint layer_hist[16];
     bit keep;
     desc_t kept[int];
+    bit log_taken;
+    desc_t taken_desc[$];
+    int taken_cyc[$];
 
     function void clear();
       ready_cyc.delete();
@@ -223,6 +257,10 @@ package gec_tb_pkg;
         if (int'(d.layer_cnt) > layers_max) layers_max = int'(d.layer_cnt);
         layer_hist[d.layer_cnt]++;
         if (keep) kept[h] = d;
+        if (log_taken) begin
+          taken_desc.push_back(d);
+          taken_cyc.push_back(cyc);
+        end
         if (ready_cyc.exists(h)) begin
           int lat = shown_cyc[h] - ready_cyc[h];
           if (lat < lat_min) lat_min = lat;

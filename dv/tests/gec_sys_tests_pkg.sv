@@ -184,69 +184,212 @@ package gec_sys_tests_pkg;
       report_target("target_mix", longint'(n));
     endtask
 
-    // per-rule counters after table writes of every kind under traffic
+    // counter target at full size: four layers of four one-byte fields fill the sixteen
+    // containers, criterion j of each bank matches the low five bits equal to j, and each rule
+    // pairs one criterion of an even bank with one of the next bank, so every rule is hit by
+    // about one frame in 1,024
+    bit                    traffic_stop;
+    bit                    traffic_mix;
+    logic [CMD_DATA_W-1:0] staged;
+    bit                    staged_known [CMD_DATA_WORDS];
+
+    function ucode_t spread_ucode(int layer, int order);
+      ucode_t u = ucode_const(4, layer, layer == 3);
+      for (int f = 0; f < FIELD_NUM; f++) u.fields[f] = field(4 * layer + (f + order) % 4, f, 1);
+      return u;
+    endfunction
+
+    function logic [CMD_DATA_W-1:0] spread_rule(int r, int partner);
+      int group = r / 32;
+      return rule_entry({32 * (2 * group) + r % 32, 32 * (2 * group + 1) + partner});
+    endfunction
+
+    // only the data words that differ from the last ones written
+    task stage_changed(int table_id, logic [CMD_DATA_W-1:0] v);
+      for (int i = 0; i < table_words(table_id); i++) begin
+        if (staged_known[i] && staged[32*i+:32] === v[32*i+:32]) continue;
+        api.reg_wr(REG_DATA + 12'(4 * i), v[32*i+:32]);
+        staged[32*i+:32] = v[32*i+:32];
+        staged_known[i]  = 1;
+      end
+    endtask
+
+    // a write staged while the previous command is still in flight
+    task quick_write(int table_id, int addr, logic [CMD_DATA_W-1:0] v, inout bit pending);
+      stage_changed(table_id, v);
+      if (pending) api.wait_not_busy();
+      api.cmd_issue(table_id, O_WRITE, addr);
+      pending = 1;
+    endtask
+
+    task settle(inout bit pending);
+      if (pending) api.wait_not_busy();
+      pending = 0;
+    endtask
+
+    task load_spread_program();
+      bit pending = 0;
+      foreach (staged_known[i]) staged_known[i] = 0;
+      for (int layer = 0; layer < 4; layer++)
+        quick_write(T_UCODE, layer, CMD_DATA_W'(spread_ucode(layer, 0)), pending);
+      for (int k = 0; k < 3; k++) quick_write(T_JUMP, k, jump_entry(k, 0, 'hff, 0, k + 1), pending);
+      quick_write(T_START, 0, '0, pending);
+      for (int c = 0; c < CRIT_MAX; c++) quick_write(T_CRIT, c, crit_entry(c % 32, 'h1f), pending);
+      for (int r = 0; r < RULE_MAX; r++) begin
+        quick_write(T_RULE, r, spread_rule(r, (7 * (r % 32) + r / 32) % 32), pending);
+        quick_write(T_ACTION, r, rand_action(), pending);
+      end
+      quick_write(T_DEFAULT, 0, CMD_DATA_W'({$urandom(), $urandom()}), pending);
+      settle(pending);
+    endtask
+
+    task spread_traffic();
+      while (!traffic_stop) begin
+        int len = traffic_mix ? int'($urandom_range(64, 1518)) : 64;
+        byte unsigned d[] = new[len];
+        foreach (d[i]) d[i] = i < 64 ? 8'($urandom()) : 8'(i);
+        mac.send(d);
+        while (mac.txq.size() > 4) @(api.tick);
+      end
+    endtask
+
+    task random_traffic();
+      while (!traffic_stop) begin
+        send_random_frame(rand_len());
+        while (mac.txq.size() > 4) @(api.tick);
+      end
+    endtask
+
+    // one write of the spread program's kind, which keeps most rules reachable
+    task spread_write(inout bit pending);
+      int pick = int'($urandom_range(99));
+      int tbl;
+      int addr;
+      logic [CMD_DATA_W-1:0] v;
+      if (pick < 30) begin
+        tbl  = T_RULE;
+        addr = int'($urandom_range(RULE_MAX - 1));
+        v    = spread_rule(addr, int'($urandom_range(31)));
+        if ($urandom_range(9) == 0) v[RULE_W-1] = 1'b0;
+      end else if (pick < 50) begin
+        crit_t c;
+        tbl = T_CRIT;
+        addr = int'($urandom_range(CRIT_MAX - 1));
+        c.valid = $urandom_range(9) != 0;
+        c.mask = 32'h1f;
+        c.value = 32'($urandom_range(1) != 0 ? addr % 32 : $urandom_range(31));
+        v = CMD_DATA_W'(c);
+      end else if (pick < 65) begin
+        tbl  = T_ACTION;
+        addr = int'($urandom_range(RULE_MAX - 1));
+        v    = rand_action();
+      end else if (pick < 75) begin
+        tbl  = T_UCODE;
+        addr = int'($urandom_range(UC_MAX - 1));
+        v    = addr < 4 ? CMD_DATA_W'(spread_ucode(addr, $urandom_range(3))) : rand_ucode();
+      end else if (pick < 85) begin
+        tbl  = T_JUMP;
+        addr = int'($urandom_range(JT_MAX - 1));
+        v    = addr < 3 ? jump_entry(addr, $urandom(), 'hff, 0, addr + 1) : rand_jump();
+      end else if (pick < 95) begin
+        tbl  = T_DEFAULT;
+        addr = 0;
+        v    = CMD_DATA_W'({$urandom(), $urandom()});
+      end else begin
+        tbl  = T_START;
+        addr = 0;
+        v    = '0;
+      end
+      quick_write(tbl, addr, v, pending);
+    endtask
+
+    // one random write, any table
+    task random_write(inout bit pending);
+      int pick = int'($urandom_range(6));
+      case (pick)
+        0: quick_write(T_UCODE, $urandom_range(model.uc_num - 1), rand_ucode(), pending);
+        1: quick_write(T_JUMP, $urandom_range(model.jt_num - 1), rand_jump(), pending);
+        2: quick_write(T_START, 0, CMD_DATA_W'($urandom_range(model.uc_num - 1)), pending);
+        3: quick_write(T_CRIT, rand_crit_idx(), rand_crit(), pending);
+        4: quick_write(T_RULE, $urandom_range(model.rule_num - 1), rand_rule(), pending);
+        5: quick_write(T_ACTION, $urandom_range(model.rule_num - 1), rand_action(), pending);
+        default: quick_write(T_DEFAULT, 0, CMD_DATA_W'({$urandom(), $urandom()}), pending);
+      endcase
+    endtask
+
+    // per-rule counters after table writes of every kind under traffic at line rate
     task test_target_counters();
       int n = plusarg_int("WRITES", 10000);
+      bit spread = model.rule_num == RULE_MAX && model.crit_per_bank == CRIT_PER_BANK_MAX;
+      string kind = spread ? "both" : "random";
       int writes = 0;
+      int cnt_writes = 0;
       int reads = 0;
       int clears = 0;
       int table_reads = 0;
-      int errors_before;
-      bit done = 0;
-      load_random_program();
+      int matched = 0;
+      bit pending = 0;
+      void'($value$plusargs("TRAFFIC=%s", kind));
+      if (spread) load_spread_program();
+      else load_random_program();
+      foreach (staged_known[i]) staged_known[i] = 0;
+      traffic_stop = 0;
+      traffic_mix  = kind == "mix";
       fork
-        while (!done) begin
-          send_random_frame(rand_len());
-          while (mac.txq.size() > 4) @(api.tick);
-        end
+        if (spread) spread_traffic();
+        else random_traffic();
         begin
           while (writes < n) begin
-            logic [CMD_DATA_W-1:0] v;
             int r = int'($urandom_range(99));
+            if (kind == "both") traffic_mix = writes >= n / 2;
             if (r < 12) begin
               // counters often, so reads and clears meet the traffic
               int rule = int'($urandom_range(model.rule_num - 1));
               int op = int'($urandom_range(2));
+              logic [CMD_DATA_W-1:0] v;
               if (op == O_WRITE) begin
-                api.tbl_write(T_COUNTER, rule, CMD_DATA_W'({
-                              32'($urandom()), 32'($urandom()), 32'd0, 32'($urandom_range(1000))}));
+                logic [CMD_DATA_W-1:0] cnt = '0;
+                cnt[127:0] = {32'($urandom()), 32'($urandom()), 32'd0, 32'($urandom_range(1000))};
+                quick_write(T_COUNTER, rule, cnt, pending);
                 writes++;
+                cnt_writes++;
               end else begin
+                settle(pending);
                 api.tbl_read(T_COUNTER, rule, op, v);
                 if (op == O_READ) reads++;
                 else clears++;
               end
             end else if (r < 20) begin
               int tbl = int'($urandom_range(T_DEFAULT));
+              settle(pending);
               api.tbl_check(tbl, tbl == T_START || tbl == T_DEFAULT ? 0 : int'($urandom_range(
                             model.table_size(tbl) - 1)));
               table_reads++;
             end else begin
-              // writes only, every table
-              int tbl_pick = int'($urandom_range(6));
-              case (tbl_pick)
-                0: api.tbl_write(T_UCODE, $urandom_range(model.uc_num - 1), rand_ucode());
-                1: api.tbl_write(T_JUMP, $urandom_range(model.jt_num - 1), rand_jump());
-                2: api.tbl_write(T_START, 0, CMD_DATA_W'($urandom_range(model.uc_num - 1)));
-                3: api.tbl_write(T_CRIT, rand_crit_idx(), rand_crit());
-                4: api.tbl_write(T_RULE, $urandom_range(model.rule_num - 1), rand_rule());
-                5: api.tbl_write(T_ACTION, $urandom_range(model.rule_num - 1), rand_action());
-                default: api.tbl_write(T_DEFAULT, 0, CMD_DATA_W'({$urandom(), $urandom()}));
-              endcase
+              if (spread) spread_write(pending);
+              else random_write(pending);
               writes++;
             end
           end
-          done = 1;
+          settle(pending);
+          traffic_stop = 1;
         end
       join
       wait_mac_drained();
       api.wait_cycles(200);
-      errors_before = api.errors + model.errors;
-      check_all_counters();
+      for (int rule = 0; rule < model.rule_num; rule++) begin
+        int errors_before = api.errors;
+        api.cnt_read(rule, 0);
+        if (api.errors == errors_before) matched++;
+      end
       $display(
-          "target_counters: %0d table writes, %0d counter reads, %0d read-and-clears, %0d other table reads, %0d frames released, %0d with a rule, %0d of %0d counters equal to the model",
-          writes, reads, clears, table_reads, model.frames_released, model.frames_rule,
-          model.rule_num - (api.errors + model.errors - errors_before), model.rule_num);
+          "target_counters: %s traffic, %0d table writes (%0d to counters), %0d counter reads, %0d read-and-clears, %0d other table reads, %0d frames released, %0d with a rule",
+          kind, writes, cnt_writes, reads, clears, table_reads, model.frames_released,
+          model.frames_rule);
+      $display("target_counters: rules hit %0d of %0d, counters matched %0d of %0d",
+               model.rule_seen.size(), model.rule_num, matched, model.rule_num);
+      if (spread && model.rule_seen.size() < RULE_MAX * 3 / 4)
+        api.error($sformatf("only %0d rules hit", model.rule_seen.size()));
     endtask
 
     // statistics and interrupts
@@ -395,13 +538,13 @@ package gec_sys_tests_pkg;
 
       // demoted and lost under a long stall, bypassed in an unpaced burst
       fork
-        for (int i = 0; i < 1200; i++) begin
+        for (int i = 0; i < 2000; i++) begin
           send_frame(64, 1'($urandom_range(1)), 17, 53);
           while (mac.txq.size() > 8) @(api.tick);
         end
         begin
           api.wait_cycles(100);
-          cons.stall_left = 160;
+          cons.stall_left = stall_cycles(REC_QUEUE_CAP) + 100;
         end
       join
       drain();
@@ -659,8 +802,199 @@ package gec_sys_tests_pkg;
       for (int r = 0; r < 4; r++) api.cnt_read(r, 0);
     endtask
 
+    // consumer stalls at 64-byte line rate
+    task traffic_64();
+      while (!traffic_stop) begin
+        send_frame(64, 1'($urandom_range(1)), ($urandom_range(1) != 0) ? 17 : 6, ($urandom_range(1
+                   ) != 0) ? 53 : 80);
+        while (mac.txq.size() > 8) @(api.tick);
+      end
+    endtask
+
+    task stall_for(int cycles);
+      cons.stall_left = cycles;
+      while (cons.stall_left > 0) @(api.tick);
+    endtask
+
+    function logic [STAT_W-1:0] stat_now(int k);
+      return model.stats_cleared[k] + model.stats[k];
+    endfunction
+
+    task test_stall_edge();
+      int stall[2];
+      int peak[2];
+      int demote_from[2];
+      int demote_to[2];
+      logic [STAT_W-1:0] demoted[2];
+      stall[0] = stall_cycles(REC_QUEUE_CAP - 8);
+      stall[1] = stall_cycles(REC_QUEUE_CAP - 4);
+      load_basic_program();
+      traffic_stop = 0;
+      fork
+        traffic_64();
+        begin
+          for (int rep = 0; rep < 2; rep++) begin
+            logic [STAT_W-1:0] demoted_before;
+            logic [STAT_W-1:0] demoted_seen;
+            int stall_at;
+            api.wait_cycles(300 + 37 * rep);
+            demoted_before = stat_now(STAT_DEMOTED);
+            demoted_seen = demoted_before;
+            model.recq_peak = 0;
+            cons.stall_left = stall[rep];
+            stall_at = api.cyc + 1;
+            demote_from[rep] = -1;
+
+            // first and last demotion, seen through the model's lag
+            for (int c = 0; c < stall[rep] + 700; c++) begin
+              @(api.tick);
+              if (stat_now(STAT_DEMOTED) != demoted_seen) begin
+                if (demote_from[rep] < 0) demote_from[rep] = api.cyc - MODEL_LAG - stall_at;
+                demote_to[rep] = api.cyc - MODEL_LAG - stall_at - stall[rep];
+                demoted_seen   = stat_now(STAT_DEMOTED);
+              end
+            end
+            peak[rep] = model.recq_peak;
+            demoted[rep] = demoted_seen - demoted_before;
+          end
+          traffic_stop = 1;
+        end
+      join
+      drain();
+      for (int rep = 0; rep < 2; rep++) begin
+        $display(
+            "stall_edge: stall %0d cycles, record queue peak %0d of %0d, %0d lost, %0d demoted from about %0d cycles after the stall began to about %0d after it ended",
+            stall[rep], peak[rep], REC_QUEUE_CAP, model.frames_lost, demoted[rep],
+            demote_from[rep], demote_to[rep]);
+        if (peak[rep] < REC_QUEUE_CAP - 16)
+          api.error($sformatf("record queue peak %0d, not near the bound", peak[rep]));
+        if (demoted[rep] == 0) api.error("the stall demoted no frame");
+      end
+      if (model.frames_lost != 0) api.error($sformatf("%0d frames lost", model.frames_lost));
+      if (model.descs_seen != model.frames_released)
+        api.error($sformatf(
+                  "%0d descriptors for %0d frames", model.descs_seen, model.frames_released));
+      for (int r = 0; r < 4; r++) api.cnt_read(r, 0);
+    endtask
+
+    task test_stall_loss();
+      int stall[2];
+      logic [31:0] lo;
+      logic [31:0] hi;
+      logic [31:0] irq_status;
+      logic [STAT_W-1:0] lost_stat;
+      int missing;
+      int lost[2];
+      // two cycles past the longest stall of stall_edge, then well past the bound
+      stall[0] = stall_cycles(REC_QUEUE_CAP - 4) + 2;
+      stall[1] = stall_cycles(REC_QUEUE_CAP) + 160;
+      handles.hold_lost = 1;
+      load_basic_program();
+      traffic_stop = 0;
+      fork
+        traffic_64();
+        begin
+          for (int rep = 0; rep < 2; rep++) begin
+            int lost_before;
+            api.wait_cycles(300 + 23 * rep);
+            lost_before = model.frames_lost;
+            stall_for(stall[rep]);
+            api.wait_cycles(800);
+            lost[rep] = model.frames_lost - lost_before;
+          end
+          traffic_stop = 1;
+        end
+      join
+      drain();
+      api.wait_cycles(MODEL_LAG + 4);
+      missing = handles.settle_lost();
+      api.reg_read(REG_STAT + 12'(8 * STAT_LOST), lo);
+      api.reg_read(REG_STAT + 12'(8 * STAT_LOST + 4), hi);
+      lost_stat = {hi, lo};
+      api.reg_read(REG_IRQ_STATUS, irq_status);
+      for (int rep = 0; rep < 2; rep++) begin
+        $display("stall_loss: stall %0d cycles, %0d frames lost", stall[rep], lost[rep]);
+        if (lost[rep] == 0)
+          api.error($sformatf("the stall of %0d cycles lost no frame", stall[rep]));
+      end
+      $display(
+          "stall_loss: handles %0d allocated, %0d back in descriptors, %0d missing from the stream, STAT_LOST %0d, IRQ_LOST %b",
+          handles.allocated, handles.by_desc, missing, lost_stat, irq_status[IRQ_LOST]);
+      if (lost_stat != STAT_W'(missing))
+        api.error($sformatf("STAT_LOST %0d, %0d handles missing", lost_stat, missing));
+      if (missing != model.frames_lost)
+        api.error($sformatf("%0d handles missing, model lost %0d", missing, model.frames_lost));
+      if (irq_status[IRQ_LOST] !== 1'b1) api.error("IRQ_STATUS.LOST not set");
+      if (handles.allocated != handles.by_desc + handles.lost)
+        api.error($sformatf(
+                  "%0d handles allocated, %0d returned and %0d lost",
+                  handles.allocated,
+                  handles.by_desc,
+                  handles.lost
+                  ));
+      check_irq("stall loss");
+      for (int r = 0; r < 4; r++) api.cnt_read(r, 0);
+    endtask
+
+    // default action writes and a counter read-and-clear inside long stalls
+    task test_stall_cmd();
+      logic [ACTION_W-1:0] dflt_old[$];
+      logic [ACTION_W-1:0] dflt_cur = 64'h3fff_ffff_dead_beef;
+      int done_cyc[$];
+      int stall_end[$];
+      load_basic_program();
+      meter.log_taken = 1;
+      traffic_stop = 0;
+      fork
+        traffic_64();
+        begin
+          for (int rep = 0; rep < 2; rep++) begin
+            int stall = stall_cycles(REC_QUEUE_CAP - 8);
+            int stall_at;
+            if (rep == 1) stall = stall_cycles(REC_QUEUE_CAP) + 150;
+            api.wait_cycles(300 + 41 * rep);
+            cons.stall_left = stall;
+            stall_at = api.cyc;
+            api.wait_cycles(40 + 40 * rep);
+            for (int k = 0; k < 2; k++) begin
+              logic [ACTION_W-1:0] v = {$urandom(), $urandom()};
+              dflt_old.push_back(dflt_cur);
+              api.tbl_write(T_DEFAULT, 0, CMD_DATA_W'(v));
+              dflt_cur = v;
+              done_cyc.push_back(api.cyc);
+              stall_end.push_back(stall_at + stall);
+              if (cons.stall_left == 0) api.error("default action write completed after the stall");
+              api.cnt_read(k == 1 ? 3 : 1, 1);
+              if (cons.stall_left == 0)
+                api.error("counter read-and-clear completed after the stall");
+            end
+            api.tbl_check(T_DEFAULT, 0);
+            while (cons.stall_left > 0) @(api.tick);
+            api.wait_cycles(800);
+          end
+          traffic_stop = 1;
+        end
+      join
+      drain();
+      // descriptors taken after each write that still carry the default it replaced
+      foreach (dflt_old[i]) begin
+        int held = 0;
+        foreach (meter.taken_desc[j])
+        if (meter.taken_cyc[j] > done_cyc[i] && meter.taken_desc[j].action == dflt_old[i]) held++;
+        $display(
+            "stall_cmd: default write %0d done %0d cycles before the stall ended, %0d held frames taken later with the default it replaced",
+            i, stall_end[i] - done_cyc[i], held);
+        if (held == 0) api.error($sformatf("default write %0d reached no held frame", i));
+      end
+      meter.log_taken = 0;
+      for (int r = 0; r < 4; r++) api.cnt_read(r, 0);
+    endtask
+
     task run_test(string name);
       case (name)
+        "stall_edge": test_stall_edge();
+        "stall_loss": test_stall_loss();
+        "stall_cmd": test_stall_cmd();
         "target_64b": test_target_64b();
         "target_mix": test_target_mix();
         "target_counters": test_target_counters();

@@ -350,6 +350,11 @@ package gec_tests_pkg;
       else api.tbl_read(tbl, addr, op, v);
     endtask
 
+    // full stall, in cycles, that fills the given number of record slots at 64-byte line rate
+    function int stall_cycles(int records);
+      return int'(longint'(records) * (64 + WIRE_OVERHEAD) / LINE_BYTES_PER_CYCLE);
+    endfunction
+
     task wait_mac_drained();
       while (mac.busy()) @(api.tick);
     endtask
@@ -504,7 +509,7 @@ package gec_tests_pkg;
     task test_backpressure();
       load_basic_program();
       fork
-        for (int i = 0; i < 4000; i++) begin
+        for (int i = 0; i < 5500; i++) begin
           send_frame(64, 1'($urandom_range(1)), ($urandom_range(1) != 0) ? 17 : 6, ($urandom_range(1
                      ) != 0) ? 53 : 80);
           while (mac.txq.size() > 8) @(api.tick);
@@ -518,6 +523,8 @@ package gec_tests_pkg;
           cons.ready_pct = 50;
           api.wait_cycles(600);
           cons.ready_pct  = 100;
+          cons.stall_left = stall_cycles(REC_QUEUE_CAP) + 60;
+          api.wait_cycles(cons.stall_left + 500);
           cons.stall_left = 90;
           api.wait_cycles(300);
           cons.stall_left = 30;
@@ -525,6 +532,8 @@ package gec_tests_pkg;
       join
       wait_mac_drained();
       api.wait_cycles(300);
+      if (model.stats[STAT_DEMOTED] == 0 || model.frames_lost == 0)
+        api.error("the stalls did not demote and lose frames");
       for (int r = 0; r < 4; r++) api.cnt_read(r, 0);
     endtask
 

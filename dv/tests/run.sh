@@ -42,7 +42,7 @@ for t in "$@"; do
   if [ "$(cat "$tb_dir/logs/$name-$build.res" 2>/dev/null)" = 1 ]; then
     pass=$((pass + 1))
     echo "PASS  $name ($build)"
-  elif grep -q "^$name " dv/known_issues.txt 2>/dev/null; then
+  elif grep -Eq "^$name(:$build)? " dv/known_issues.txt 2>/dev/null; then
     known=$((known + 1))
     echo "KNOWN $name ($build) failed, listed in dv/known_issues.txt, log $log"
   else
