@@ -59,100 +59,201 @@ module gec_ing_hq
   localparam int READY_AGE = CAPTURE_LAT - 1;
   localparam int AGED_AGE = AGE_LIMIT + CAPTURE_LAT;
 
-  // entry storage
-  logic     [  HQ_NUM-1:0][ SLOT_NUM-1:0][SEG_W-1:0] entry_data;
-  logic     [  HQ_NUM-1:0]                           entry_tvalid_r;
-  time_t    [  HQ_NUM-1:0]                           entry_time;
-  seq_t     [  HQ_NUM-1:0]                           entry_seq;
-  logic     [  HQ_NUM-1:0][REC_IDX_W-1:0]            entry_rec;
-  cap_t     [  HQ_NUM-1:0]                           entry_cap_len;
-  logic     [  HQ_NUM-1:0]                           entry_longer;
+  // storage banks by entry index modulo the bank count
+  localparam int SEG_IDX_W = $clog2(SEG_NUM);
+  localparam int BANK_NUM = SEG_NUM;
+  localparam int BANK_W = $clog2(BANK_NUM);
+  localparam int ROW_NUM = HQ_NUM / BANK_NUM;
+  localparam int ROW_W = (ROW_NUM > 1) ? $clog2(ROW_NUM) : 1;
+  localparam int CAP_BANK_NUM = (HQ_NUM > SEG_NUM) ? 2 * SEG_NUM : SEG_NUM;
+  localparam int CAP_BANK_W = $clog2(CAP_BANK_NUM);
+  localparam int CAP_ROW_NUM = HQ_NUM / CAP_BANK_NUM;
+  localparam int CAP_ROW_W = (CAP_ROW_NUM > 1) ? $clog2(CAP_ROW_NUM) : 1;
+
+  // window banks
+  logic     [    BANK_NUM-1:0][  ROW_NUM-1:0][ SLOT_NUM-1:0][SEG_W-1:0] window_r;
+  logic     [    BANK_NUM-1:0][    ROW_W-1:0]                           data_row;
+  logic     [    BANK_NUM-1:0][ SLOT_NUM-1:0]                           data_slot_en;
+  logic     [    BANK_NUM-1:0][ SLOT_NUM-1:0][SEG_IDX_W-1:0]            data_port;
+  logic     [    BANK_NUM-1:0][ SLOT_NUM-1:0][    SEG_W-1:0]            data_bus;
+  logic     [    BANK_NUM-1:0][    WIN_W-1:0]                           bank_window;
+
+  // sop write bus of each bank
+  logic     [    BANK_NUM-1:0]                                          sop_bus_en;
+  logic     [    BANK_NUM-1:0][    ROW_W-1:0]                           sop_bus_row;
+  seq_t     [    BANK_NUM-1:0]                                          sop_bus_seq;
+  logic     [    BANK_NUM-1:0][REC_IDX_W-1:0]                           sop_bus_rec;
+
+  // the open frame's capture end can meet the captures of four new frames, so these fields
+  // have twice as many banks to keep five consecutive entries apart
+  logic     [CAP_BANK_NUM-1:0]                                          cap_bus_en;
+  logic     [CAP_BANK_NUM-1:0][CAP_ROW_W-1:0]                           cap_bus_row;
+  time_t    [CAP_BANK_NUM-1:0]                                          cap_bus_time;
+  cap_t     [CAP_BANK_NUM-1:0]                                          cap_bus_len;
+  logic     [CAP_BANK_NUM-1:0]                                          cap_bus_longer;
+
+  // entry fields
+  logic     [      HQ_NUM-1:0]                                          entry_tvalid_r;
+  time_t    [      HQ_NUM-1:0]                                          entry_time;
+  seq_t     [      HQ_NUM-1:0]                                          entry_seq;
+  logic     [      HQ_NUM-1:0][REC_IDX_W-1:0]                           entry_rec;
+  cap_t     [      HQ_NUM-1:0]                                          entry_cap_len;
+  logic     [      HQ_NUM-1:0]                                          entry_longer;
 
   // queue pointers
-  logic     [ ENTRY_W-1:0]                           head_r;
-  logic     [ ENTRY_W-1:0]                           tail_r;
-  logic     [ COUNT_W-1:0]                           used_r;
-  logic     [ COUNT_W-1:0]                           visible_r;
+  logic     [     ENTRY_W-1:0]                                          head_r;
+  logic     [     ENTRY_W-1:0]                                          tail_r;
+  logic     [     COUNT_W-1:0]                                          used_r;
+  logic     [     COUNT_W-1:0]                                          visible_r;
 
   // pending token
-  logic                                              tok_pend_r;
-  logic     [ COUNT_W-1:0]                           tok_ahead_r;
-  seq_t                                              tok_seq_r;
+  logic                                                                 tok_pend_r;
+  logic     [     COUNT_W-1:0]                                          tok_ahead_r;
+  seq_t                                                                 tok_seq_r;
 
   // dispatch decision
-  logic     [  HQ_NUM-1:0]                           entry_ready;
-  logic     [  HQ_NUM-1:0]                           entry_aged_r;
-  logic     [  HQ_NUM-1:0]                           time_set;
-  time_t    [  HQ_NUM-1:0]                           entry_age_next;
-  logic     [  HQ_NUM-1:0]                           time_clear;
-  logic     [ ENTRY_W-1:0]                           head_next_r;
-  logic     [ ENTRY_W-1:0]                           head_after;
-  logic     [         2:0][  COUNT_W-1:0]            used_step;
-  logic     [         2:0][  COUNT_W-1:0]            visible_step;
-  logic     [         2:0][  COUNT_W-1:0]            ahead_step;
-  logic                                              tok_go;
-  logic     [         1:0]                           cand_ok;
-  logic     [         1:0]                           cand_aged;
-  logic     [         1:0]                           cand_ready;
-  logic     [         1:0]                           leave;
-  logic     [         1:0]                           send;
-  logic     [         1:0]                           pop_num;
-  logic     [         1:0]                           age_num;
+  logic     [      HQ_NUM-1:0]                                          entry_ready;
+  logic     [      HQ_NUM-1:0]                                          entry_aged_r;
+  logic     [      HQ_NUM-1:0]                                          time_set;
+  time_t    [      HQ_NUM-1:0]                                          entry_age_next;
+  logic     [      HQ_NUM-1:0]                                          time_clear;
+  logic     [     ENTRY_W-1:0]                                          head_next_r;
+  logic     [     ENTRY_W-1:0]                                          head_after;
+  logic     [             2:0][  COUNT_W-1:0]                           used_step;
+  logic     [             2:0][  COUNT_W-1:0]                           visible_step;
+  logic     [             2:0][  COUNT_W-1:0]                           ahead_step;
+  logic                                                                 tok_go;
+  logic     [             1:0]                                          cand_ok;
+  logic     [             1:0]                                          cand_aged;
+  logic     [             1:0]                                          cand_ready;
+  logic     [             1:0]                                          leave;
+  logic     [             1:0]                                          send;
+  logic     [             1:0]                                          pop_num;
+  logic     [             1:0]                                          age_num;
 
   // dispatch register
-  logic                                              x_tok_r;
-  seq_t                                              x_tok_seq_r;
-  logic     [LANE_NUM-1:0]                           x_lane_en_r;
-  logic     [LANE_NUM-1:0][  ENTRY_W-1:0]            x_lane_entry_r;
-  logic     [         1:0]                           x_leave_r;
-  logic     [         1:0][  ENTRY_W-1:0]            x_leave_entry_r;
-  logic     [         1:0]                           x_leave_aged_r;
-  logic     [         1:0]                           x_leave_lane_r;
-  logic     [         1:0]                           x_age_num_r;
+  logic                                                                 x_tok_r;
+  seq_t                                                                 x_tok_seq_r;
+  logic     [    LANE_NUM-1:0]                                          x_lane_en_r;
+  logic     [    LANE_NUM-1:0][  ENTRY_W-1:0]                           x_lane_entry_r;
+  logic     [             1:0]                                          x_leave_r;
+  logic     [             1:0][  ENTRY_W-1:0]                           x_leave_entry_r;
+  logic     [             1:0]                                          x_leave_aged_r;
+  logic     [             1:0]                                          x_leave_lane_r;
+  logic     [             1:0]                                          x_age_num_r;
+  logic     [    BANK_NUM-1:0][    ROW_W-1:0]                           x_bank_row_r;
 
-  lane_in_t [LANE_NUM-1:0]                           lane_in_nxt;
+  lane_in_t [    LANE_NUM-1:0]                                          lane_in_nxt;
 
   function automatic logic [ENTRY_W-1:0] entry_inc(input logic [ENTRY_W-1:0] entry);
     if (32'(entry) == HQ_NUM - 1) return '0;
     return entry + ENTRY_W'(1);
   endfunction
 
-  // window and entry writes
-  always_ff @(posedge i_clk) begin
-    for (int e = 0; e < HQ_NUM; e++) begin
+  function automatic logic [ROW_W-1:0] row_of(input logic [ENTRY_W-1:0] entry);
+    return ROW_W'(entry >> BANK_W);
+  endfunction
+
+  // window write buses. the entries written in one cycle are consecutive, so each bank
+  // takes at most one of them
+  always_comb begin
+    for (int b = 0; b < BANK_NUM; b++) begin
+      data_row[b]     = '0;
+      data_slot_en[b] = '0;
+      data_port[b]    = '0;
       for (int k = 0; k < SEG_NUM; k++) begin
-        for (int s = 0; s < SLOT_NUM; s++) begin
-          if (i_data_en[k] && 32'(i_data_entry[k]) == e && 32'(i_data_slot[k]) == s) begin
-            entry_data[e][s] <= i_data[k];
-          end
-        end
-        if (i_sop_en[k] && 32'(i_sop_entry[k]) == e) begin
-          entry_seq[e] <= i_sop_seq[k];
-          entry_rec[e] <= i_sop_rec[k];
+        if (i_data_en[k] && 32'(i_data_entry[k][BANK_W-1:0]) == b) begin
+          data_row[b]                     = row_of(i_data_entry[k]);
+          data_slot_en[b][i_data_slot[k]] = 1'b1;
+          data_port[b][i_data_slot[k]]    = SEG_IDX_W'(k);
         end
       end
-      for (int p = 0; p < CAP_PORT_NUM; p++) begin
-        if (i_cap_en[p] && 32'(i_cap_entry[p]) == e) begin
-          entry_time[e] <= i_cap_time[p];
-          entry_cap_len[e] <= i_cap_len[p];
-          entry_longer[e] <= i_cap_longer[p];
+      for (int s = 0; s < SLOT_NUM; s++) data_bus[b][s] = i_data[data_port[b][s]];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < BANK_NUM; b++) begin
+      for (int r = 0; r < ROW_NUM; r++) begin
+        for (int s = 0; s < SLOT_NUM; s++) begin
+          if (data_slot_en[b][s] && 32'(data_row[b]) == r) window_r[b][r][s] <= data_bus[b][s];
         end
       end
     end
   end
 
-  // time writes
+  // sop and capture end write buses
+  always_comb begin
+    for (int b = 0; b < BANK_NUM; b++) begin
+      sop_bus_en[b]  = 1'b0;
+      sop_bus_row[b] = '0;
+      sop_bus_seq[b] = '0;
+      sop_bus_rec[b] = '0;
+      for (int k = 0; k < SEG_NUM; k++) begin
+        if (i_sop_en[k] && 32'(i_sop_entry[k][BANK_W-1:0]) == b) begin
+          sop_bus_en[b]  = 1'b1;
+          sop_bus_row[b] = row_of(i_sop_entry[k]);
+          sop_bus_seq[b] = i_sop_seq[k];
+          sop_bus_rec[b] = i_sop_rec[k];
+        end
+      end
+    end
+
+    for (int c = 0; c < CAP_BANK_NUM; c++) begin
+      cap_bus_en[c]     = 1'b0;
+      cap_bus_row[c]    = '0;
+      cap_bus_time[c]   = '0;
+      cap_bus_len[c]    = '0;
+      cap_bus_longer[c] = 1'b0;
+      for (int p = 0; p < CAP_PORT_NUM; p++) begin
+        if (i_cap_en[p] && 32'(CAP_BANK_W'(i_cap_entry[p])) == c) begin
+          cap_bus_en[c]     = 1'b1;
+          cap_bus_row[c]    = CAP_ROW_W'(i_cap_entry[p] >> CAP_BANK_W);
+          cap_bus_time[c]   = i_cap_time[p];
+          cap_bus_len[c]    = i_cap_len[p];
+          cap_bus_longer[c] = i_cap_longer[p];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < BANK_NUM; b++) begin
+      for (int r = 0; r < ROW_NUM; r++) begin
+        time_clear[r*BANK_NUM+b] = sop_bus_en[b] && 32'(sop_bus_row[b]) == r;
+      end
+    end
+    for (int c = 0; c < CAP_BANK_NUM; c++) begin
+      for (int r = 0; r < CAP_ROW_NUM; r++) begin
+        time_set[r*CAP_BANK_NUM+c] = cap_bus_en[c] && 32'(cap_bus_row[c]) == r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < BANK_NUM; b++) begin
+      for (int r = 0; r < ROW_NUM; r++) begin
+        if (time_clear[r*BANK_NUM+b]) begin
+          entry_seq[r*BANK_NUM+b] <= sop_bus_seq[b];
+          entry_rec[r*BANK_NUM+b] <= sop_bus_rec[b];
+        end
+      end
+    end
+    for (int c = 0; c < CAP_BANK_NUM; c++) begin
+      for (int r = 0; r < CAP_ROW_NUM; r++) begin
+        if (time_set[r*CAP_BANK_NUM+c]) begin
+          entry_time[r*CAP_BANK_NUM+c]    <= cap_bus_time[c];
+          entry_cap_len[r*CAP_BANK_NUM+c] <= cap_bus_len[c];
+          entry_longer[r*CAP_BANK_NUM+c]  <= cap_bus_longer[c];
+        end
+      end
+    end
+  end
+
+  // entry ages
   always_comb begin
     for (int e = 0; e < HQ_NUM; e++) begin
       entry_age_next[e] = i_now + time_t'(1) - entry_time[e];
-      time_set[e] = 1'b0;
-      time_clear[e] = 1'b0;
-      for (int k = 0; k < SEG_NUM; k++) begin
-        time_clear[e] |= i_sop_en[k] && 32'(i_sop_entry[k]) == e;
-      end
-      for (int p = 0; p < CAP_PORT_NUM; p++) begin
-        time_set[e] |= i_cap_en[p] && 32'(i_cap_entry[p]) == e;
-      end
     end
   end
 
@@ -267,6 +368,9 @@ module gec_ing_hq
     x_leave_entry_r   <= {head_next_r, head_r};
     x_leave_aged_r    <= cand_aged;
     x_leave_lane_r    <= {send[0], 1'b0};
+    for (int b = 0; b < BANK_NUM; b++) begin
+      x_bank_row_r[b] <= (32'(head_next_r[BANK_W-1:0]) == b) ? row_of(head_next_r) : row_of(head_r);
+    end
   end
 
   // lane outputs
@@ -290,9 +394,15 @@ module gec_ing_hq
     end
   end
 
+  // window reads. the lanes read entries head and head + 1, which lie in different banks, so
+  // each bank reads one row
+  always_comb begin
+    for (int b = 0; b < BANK_NUM; b++) bank_window[b] = window_r[b][x_bank_row_r[b]];
+  end
+
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < LANE_NUM; l++) begin
-      if (x_lane_en_r[l]) o_lane_window[l] <= entry_data[x_lane_entry_r[l]];
+      if (x_lane_en_r[l]) o_lane_window[l] <= bank_window[x_lane_entry_r[l][BANK_W-1:0]];
     end
   end
 
@@ -309,6 +419,10 @@ module gec_ing_hq
   assign o_used    = used_r;
   assign o_tail    = tail_r;
   assign o_age_num = x_age_num_r;
+
+  if (HQ_NUM % CAP_BANK_NUM != 0) begin : g_size_check
+    $error("queue depth %0d is not a multiple of %0d banks", HQ_NUM, CAP_BANK_NUM);
+  end
 
   // pragma translate_off
 `ifndef SYNTHESIS
@@ -346,6 +460,24 @@ module gec_ing_hq
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !(i_data_en[k] && i_data_en[m] && i_data_entry[k] == i_data_entry[m]
           && i_data_slot[k] == i_data_slot[m]));
+
+      a_window_bank_unique :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_data_en[k] && i_data_en[m] && i_data_entry[k][BANK_W-1:0] == i_data_entry[m][BANK_W-1:0]
+        |-> i_data_entry[k] == i_data_entry[m]);
+
+      a_sop_bank_unique :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(i_sop_en[k] && i_sop_en[m] && i_sop_entry[k][BANK_W-1:0] == i_sop_entry[m][BANK_W-1:0]));
+    end
+  end
+
+  for (genvar p = 0; p < CAP_PORT_NUM; p++) begin : g_cap_check
+    for (genvar m = p + 1; m < CAP_PORT_NUM; m++) begin : g_pair
+      a_cap_bank_unique :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(i_cap_en[p] && i_cap_en[m]
+          && CAP_BANK_W'(i_cap_entry[p]) == CAP_BANK_W'(i_cap_entry[m])));
     end
   end
 `endif

@@ -41,39 +41,71 @@ module gec_ing_rec
   // cycle after the bus cycle t
   localparam int DUE_AGE = RELEASE_OFFSET - 2;
 
-  // record storage
-  handle_t [   REC_DEPTH-1:0]                               rec_handle;
-  len_t    [   REC_DEPTH-1:0]                               rec_length;
-  logic    [   REC_DEPTH-1:0]                               rec_mac_err;
-  logic    [   REC_DEPTH-1:0]                               rec_oversize;
-  logic    [   REC_DEPTH-1:0]                               rec_complete;
-  logic    [   REC_DEPTH-1:0]                               rec_tvalid_r;
-  time_t   [   REC_DEPTH-1:0]                               rec_time;
-  logic    [   REC_DEPTH-1:0]                               rec_dispatched;
-  logic    [   REC_DEPTH-1:0]                               rec_lane;
-  cause_e  [   REC_DEPTH-1:0]                               rec_cause;
+  // storage banks by record index. the open frame and four new ones write five consecutive
+  // records in one cycle, and release reads at most eight consecutive due flags
+  localparam int BANK_NUM = 2 * SEG_NUM;
+  localparam int BANK_W = $clog2(BANK_NUM);
+  localparam int ROW_NUM = REC_DEPTH / BANK_NUM;
+  localparam int ROW_W = (ROW_NUM > 1) ? $clog2(ROW_NUM) : 1;
 
-  logic    [LEN_PORT_NUM-1:0]                               len_over;
-  len_t    [LEN_PORT_NUM-1:0]                               len_limited;
+  // record storage
+  handle_t [    BANK_NUM-1:0][  ROW_NUM-1:0] rec_handle;
+  len_t    [    BANK_NUM-1:0][  ROW_NUM-1:0] rec_length;
+  logic    [    BANK_NUM-1:0][  ROW_NUM-1:0] rec_mac_err;
+  logic    [    BANK_NUM-1:0][  ROW_NUM-1:0] rec_oversize;
+  logic    [    BANK_NUM-1:0][  ROW_NUM-1:0] rec_complete;
+  logic    [    BANK_NUM-1:0][  ROW_NUM-1:0] rec_tvalid_r;
+  time_t   [    BANK_NUM-1:0][  ROW_NUM-1:0] rec_time;
+  logic    [    BANK_NUM-1:0][  ROW_NUM-1:0] rec_dispatched;
+  logic    [    BANK_NUM-1:0][  ROW_NUM-1:0] rec_lane;
+  cause_e  [    BANK_NUM-1:0][  ROW_NUM-1:0] rec_cause;
+
+  logic    [LEN_PORT_NUM-1:0]                len_over;
+  len_t    [LEN_PORT_NUM-1:0]                len_limited;
+
+  // sop write bus of each bank
+  logic    [    BANK_NUM-1:0]                id_bus_en;
+  logic    [    BANK_NUM-1:0][    ROW_W-1:0] id_bus_row;
+  handle_t [    BANK_NUM-1:0]                id_bus_handle;
+  cause_e  [    BANK_NUM-1:0]                id_bus_cause;
+
+  // length write bus of each bank
+  logic    [    BANK_NUM-1:0]                len_bus_en;
+  logic    [    BANK_NUM-1:0][    ROW_W-1:0] len_bus_row;
+  len_t    [    BANK_NUM-1:0]                len_bus_length;
+  logic    [    BANK_NUM-1:0]                len_bus_over;
+  logic    [    BANK_NUM-1:0]                len_bus_mac_err;
+  logic    [    BANK_NUM-1:0]                len_bus_complete;
+  logic    [    BANK_NUM-1:0]                len_bus_tvalid;
+  time_t   [    BANK_NUM-1:0]                len_bus_time;
 
   // release state
-  logic    [   REC_CNT_W-1:0]                               used_r;
-  logic    [   REC_CNT_W-1:0]                               visible_r;
-  seq_t                                                     rel_seq_r;
+  logic    [   REC_CNT_W-1:0]                used_r;
+  logic    [   REC_CNT_W-1:0]                visible_r;
+  seq_t                                      rel_seq_r;
+  logic    [   REC_IDX_W-1:0]                cand_idx_r;
 
-  logic    [   REC_DEPTH-1:0]                               rec_due_r;
-  logic    [   REC_DEPTH-1:0]                               rec_new;
-  time_t   [   REC_DEPTH-1:0]                               rec_age_ahead;
-  logic    [       SEG_NUM:0][  SEG_NUM-1:0][REC_IDX_W-1:0] cand_step;
-  logic    [     SEG_NUM-1:0][REC_IDX_W-1:0]                cand_idx_r;
-  logic    [       SEG_NUM:0][  SEG_NUM-1:0]                due_step;
-  logic    [     SEG_NUM-1:0]                               cand_due_r;
-  logic    [       SEG_NUM:0][REC_CNT_W-1:0]                used_step;
-  logic    [       SEG_NUM:0][REC_CNT_W-1:0]                visible_step;
-  seq_t    [       SEG_NUM:0]                               seq_step;
-  logic    [     SEG_NUM-1:0]                               release_now;
-  logic    [             2:0]                               release_num;
-  rec_t    [     SEG_NUM-1:0]                               release_rec;
+  logic    [    BANK_NUM-1:0][  ROW_NUM-1:0] rec_due_r;
+  logic    [    BANK_NUM-1:0][  ROW_NUM-1:0] rec_new;
+  time_t   [    BANK_NUM-1:0][  ROW_NUM-1:0] rec_age_ahead;
+  logic    [       SEG_NUM:0][REC_IDX_W-1:0] cand_step;
+  logic    [       SEG_NUM:0][  SEG_NUM-1:0] due_step;
+  logic    [     SEG_NUM-1:0]                cand_due_r;
+  logic    [       SEG_NUM:0][REC_CNT_W-1:0] used_step;
+  logic    [       SEG_NUM:0][REC_CNT_W-1:0] visible_step;
+  seq_t    [       SEG_NUM:0]                seq_step;
+  logic    [     SEG_NUM-1:0]                release_now;
+  logic    [             2:0]                release_num;
+  rec_t    [     SEG_NUM-1:0]                release_rec;
+
+  // bank reads at the candidates
+  logic    [      BANK_W-1:0]                cand_bank;
+  logic    [       ROW_W-1:0]                cand_row;
+  logic    [       ROW_W-1:0]                cand_row_next;
+  logic    [    BANK_NUM-1:0][    ROW_W-1:0] bank_row;
+  logic    [    BANK_NUM-1:0]                bank_due;
+  rec_t    [    BANK_NUM-1:0]                bank_rec;
+  logic    [    BANK_NUM-1:0]                due_at;
 
   function automatic logic [REC_IDX_W-1:0] rec_add(input logic [REC_IDX_W-1:0] idx,
                                                    input logic [2:0] inc);
@@ -81,6 +113,10 @@ module gec_ing_rec
     sum = {1'b0, idx} + (REC_IDX_W + 1)'(inc);
     if (32'(sum) >= REC_DEPTH) sum = sum - (REC_IDX_W + 1)'(REC_DEPTH);
     return sum[REC_IDX_W-1:0];
+  endfunction
+
+  function automatic logic [ROW_W-1:0] row_of(input logic [REC_IDX_W-1:0] idx);
+    return ROW_W'(idx >> BANK_W);
   endfunction
 
   // length limit
@@ -91,33 +127,70 @@ module gec_ing_rec
     end
   end
 
-  // record writes
-  always_ff @(posedge i_clk) begin
-    for (int r = 0; r < REC_DEPTH; r++) begin
+  // write buses
+  always_comb begin
+    for (int b = 0; b < BANK_NUM; b++) begin
+      id_bus_en[b]     = 1'b0;
+      id_bus_row[b]    = '0;
+      id_bus_handle[b] = '0;
+      id_bus_cause[b]  = CAUSE_NONE;
       for (int k = 0; k < SEG_NUM; k++) begin
-        if (i_id_en[k] && 32'(i_id_rec[k]) == r) begin
-          rec_handle[r]     <= i_id_handle[k];
-          rec_cause[r]      <= i_id_cause[k];
-          rec_dispatched[r] <= 1'b0;
-          rec_lane[r]       <= 1'b0;
+        if (i_id_en[k] && 32'(i_id_rec[k][BANK_W-1:0]) == b) begin
+          id_bus_en[b]     = 1'b1;
+          id_bus_row[b]    = row_of(i_id_rec[k]);
+          id_bus_handle[b] = i_id_handle[k];
+          id_bus_cause[b]  = i_id_cause[k];
         end
       end
+
+      len_bus_en[b]       = 1'b0;
+      len_bus_row[b]      = '0;
+      len_bus_length[b]   = '0;
+      len_bus_over[b]     = 1'b0;
+      len_bus_mac_err[b]  = 1'b0;
+      len_bus_complete[b] = 1'b0;
+      len_bus_tvalid[b]   = 1'b0;
+      len_bus_time[b]     = '0;
       for (int p = 0; p < LEN_PORT_NUM; p++) begin
-        if (i_len_en[p] && 32'(i_len_rec[p]) == r) begin
-          rec_length[r]   <= len_limited[p];
-          rec_mac_err[r]  <= i_len_mac_err[p];
-          rec_oversize[r] <= len_over[p];
-          rec_complete[r] <= i_len_complete[p];
-          rec_time[r]     <= i_len_time[p];
+        if (i_len_en[p] && 32'(i_len_rec[p][BANK_W-1:0]) == b) begin
+          len_bus_en[b]       = 1'b1;
+          len_bus_row[b]      = row_of(i_len_rec[p]);
+          len_bus_length[b]   = len_limited[p];
+          len_bus_over[b]     = len_over[p];
+          len_bus_mac_err[b]  = i_len_mac_err[p];
+          len_bus_complete[b] = i_len_complete[p];
+          len_bus_tvalid[b]   = i_len_tvalid[p];
+          len_bus_time[b]     = i_len_time[p];
         end
       end
-      for (int j = 0; j < LANE_NUM; j++) begin
-        if (i_disp_en[j] && 32'(i_disp_rec[j]) == r) begin
-          if (i_disp_aged[j]) begin
-            rec_cause[r] <= CAUSE_AGE;
-          end else begin
-            rec_dispatched[r] <= 1'b1;
-            rec_lane[r]       <= i_disp_lane[j];
+    end
+  end
+
+  // record writes. dispatch writes go to any two records, so they keep their own decode
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < BANK_NUM; b++) begin
+      for (int r = 0; r < ROW_NUM; r++) begin
+        if (rec_new[b][r]) begin
+          rec_handle[b][r]     <= id_bus_handle[b];
+          rec_cause[b][r]      <= id_bus_cause[b];
+          rec_dispatched[b][r] <= 1'b0;
+          rec_lane[b][r]       <= 1'b0;
+        end
+        if (len_bus_en[b] && 32'(len_bus_row[b]) == r) begin
+          rec_length[b][r]   <= len_bus_length[b];
+          rec_mac_err[b][r]  <= len_bus_mac_err[b];
+          rec_oversize[b][r] <= len_bus_over[b];
+          rec_complete[b][r] <= len_bus_complete[b];
+          rec_time[b][r]     <= len_bus_time[b];
+        end
+        for (int j = 0; j < LANE_NUM; j++) begin
+          if (i_disp_en[j] && 32'(i_disp_rec[j]) == r * BANK_NUM + b) begin
+            if (i_disp_aged[j]) begin
+              rec_cause[b][r] <= CAUSE_AGE;
+            end else begin
+              rec_dispatched[b][r] <= 1'b1;
+              rec_lane[b][r]       <= i_disp_lane[j];
+            end
           end
         end
       end
@@ -128,9 +201,9 @@ module gec_ing_rec
     if (!i_rst_n) begin
       rec_tvalid_r <= '0;
     end else begin
-      for (int r = 0; r < REC_DEPTH; r++) begin
-        for (int p = 0; p < LEN_PORT_NUM; p++) begin
-          if (i_len_en[p] && 32'(i_len_rec[p]) == r) rec_tvalid_r[r] <= i_len_tvalid[p];
+      for (int b = 0; b < BANK_NUM; b++) begin
+        for (int r = 0; r < ROW_NUM; r++) begin
+          if (len_bus_en[b] && 32'(len_bus_row[b]) == r) rec_tvalid_r[b][r] <= len_bus_tvalid[b];
         end
       end
     end
@@ -140,10 +213,11 @@ module gec_ing_rec
   // the wide select off the release path. a sop write starts a new frame in its slot, far from
   // due, while later writes never change a valid time, so only sop writes mask the flags
   always_comb begin
-    for (int r = 0; r < REC_DEPTH; r++) begin
-      rec_age_ahead[r] = i_now + time_t'(2) - rec_time[r];
-      rec_new[r] = 1'b0;
-      for (int k = 0; k < SEG_NUM; k++) rec_new[r] |= i_id_en[k] && 32'(i_id_rec[k]) == r;
+    for (int b = 0; b < BANK_NUM; b++) begin
+      for (int r = 0; r < ROW_NUM; r++) begin
+        rec_age_ahead[b][r] = i_now + time_t'(2) - rec_time[b][r];
+        rec_new[b][r] = id_bus_en[b] && 32'(id_bus_row[b]) == r;
+      end
     end
   end
 
@@ -151,21 +225,41 @@ module gec_ing_rec
     if (!i_rst_n) begin
       rec_due_r <= '0;
     end else begin
-      for (int r = 0; r < REC_DEPTH; r++) begin
-        rec_due_r[r] <= rec_tvalid_r[r] && !rec_new[r] && 32'(rec_age_ahead[r]) >= DUE_AGE;
+      for (int b = 0; b < BANK_NUM; b++) begin
+        for (int r = 0; r < ROW_NUM; r++) begin
+          rec_due_r[b][r] <= rec_tvalid_r[b][r] && !rec_new[b][r]
+              && 32'(rec_age_ahead[b][r]) >= DUE_AGE;
+        end
       end
     end
   end
 
+  // bank reads. the candidates and the records after them are consecutive, so bank b holds
+  // the one at offset b - cand_bank, in the candidate's row or the next
+  always_comb begin
+    cand_bank = cand_idx_r[BANK_W-1:0];
+    cand_row = row_of(cand_idx_r);
+    cand_row_next = (32'(cand_row) == ROW_NUM - 1) ? '0 : cand_row + ROW_W'(1);
+    for (int b = 0; b < BANK_NUM; b++) begin
+      bank_row[b] = (32'(cand_bank) <= b) ? cand_row : cand_row_next;
+      bank_due[b] = rec_due_r[b][bank_row[b]] && !(id_bus_en[b] && id_bus_row[b] == bank_row[b]);
+      bank_rec[b] = '0;
+      bank_rec[b].handle = rec_handle[b][bank_row[b]];
+      bank_rec[b].length = rec_length[b][bank_row[b]];
+      bank_rec[b].mac_err = rec_mac_err[b][bank_row[b]];
+      bank_rec[b].oversize = rec_oversize[b][bank_row[b]] || !rec_complete[b][bank_row[b]];
+      bank_rec[b].dispatched = rec_dispatched[b][bank_row[b]];
+      bank_rec[b].lane = rec_lane[b][bank_row[b]];
+      bank_rec[b].cause = rec_cause[b][bank_row[b]];
+    end
+    for (int n = 0; n < BANK_NUM; n++) due_at[n] = bank_due[cand_bank+BANK_W'(n)];
+  end
+
   // candidates for every release count
   always_comb begin
-    logic [REC_DEPTH-1:0] due_kept;
-    due_kept = rec_due_r & ~rec_new;
     for (int n = 0; n <= SEG_NUM; n++) begin
-      for (int i = 0; i < SEG_NUM; i++) begin
-        cand_step[n][i] = rec_add(cand_idx_r[i], 3'(n));
-        due_step[n][i]  = due_kept[cand_step[n][i]];
-      end
+      cand_step[n] = rec_add(cand_idx_r, 3'(n));
+      for (int i = 0; i < SEG_NUM; i++) due_step[n][i] = due_at[n+i];
       used_step[n]    = used_r + REC_CNT_W'(i_alloc_num) - REC_CNT_W'(n);
       visible_step[n] = visible_r + REC_CNT_W'(i_commit_num) - REC_CNT_W'(n);
       seq_step[n]     = rel_seq_r + seq_t'(n);
@@ -181,20 +275,14 @@ module gec_ing_rec
       run            = run && visible_r > REC_CNT_W'(i) && cand_due_r[i];
       release_now[i] = run;
       if (run) release_num = release_num + 3'd1;
-      release_rec[i].seq        = seq_step[i];
-      release_rec[i].handle     = rec_handle[cand_idx_r[i]];
-      release_rec[i].length     = rec_length[cand_idx_r[i]];
-      release_rec[i].mac_err    = rec_mac_err[cand_idx_r[i]];
-      release_rec[i].oversize   = rec_oversize[cand_idx_r[i]] || !rec_complete[cand_idx_r[i]];
-      release_rec[i].dispatched = rec_dispatched[cand_idx_r[i]];
-      release_rec[i].lane       = rec_lane[cand_idx_r[i]];
-      release_rec[i].cause      = rec_cause[cand_idx_r[i]];
+      release_rec[i]     = bank_rec[cand_bank+BANK_W'(i)];
+      release_rec[i].seq = seq_step[i];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int i = 0; i < SEG_NUM; i++) cand_idx_r[i] <= REC_IDX_W'(i);
+      cand_idx_r  <= '0;
       cand_due_r  <= '0;
       used_r      <= '0;
       visible_r   <= '0;
@@ -212,6 +300,10 @@ module gec_ing_rec
 
   always_ff @(posedge i_clk) begin
     o_rel_rec <= release_rec;
+  end
+
+  if (REC_DEPTH % BANK_NUM != 0) begin : g_size_check
+    $error("record store depth %0d is not a multiple of %0d banks", REC_DEPTH, BANK_NUM);
   end
 
   // pragma translate_off
@@ -249,6 +341,19 @@ module gec_ing_rec
       a_len_write_unique :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !(i_len_en[k] && i_len_en[m] && i_len_rec[k] == i_len_rec[m]));
+
+      a_len_bank_unique :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(i_len_en[k] && i_len_en[m]
+          && i_len_rec[k][BANK_W-1:0] == i_len_rec[m][BANK_W-1:0]));
+    end
+  end
+
+  for (genvar k = 0; k < SEG_NUM; k++) begin : g_id_check
+    for (genvar m = k + 1; m < SEG_NUM; m++) begin : g_pair
+      a_id_bank_unique :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(i_id_en[k] && i_id_en[m] && i_id_rec[k][BANK_W-1:0] == i_id_rec[m][BANK_W-1:0]));
     end
   end
 `endif
