@@ -36,6 +36,7 @@ elab:
 -include dv/tests.mk
 -include dv/mutants/mutants.mk
 -include dv/formal/formal.mk
+-include dv/coverage.mk
 
 ifeq ($(wildcard dv/tests.mk),)
 test:
