@@ -71,26 +71,44 @@ Top-level tests
      - small
      - Commands refused while busy or malformed
    * - ``backpressure``
-     - small
+     - small, full
      - Consumer stalls to demotion and loss, then recovery
    * - ``counters``
-     - small
+     - small, full
      - Hit, read-and-clear, hit on one rule at spacings 0 to 4, one lane and both
    * - ``jumbo``
      - small
      - 6,000 to 9,600-byte and oversize frames at line rate, byte counters
    * - ``cnt_reset``
-     - small
+     - small, full
      - Counters and actions after reset from random RAM contents, both lanes
    * - ``reset_mid``
-     - small
+     - small, full
      - Reset in mid-traffic, frame and host access in the first cycle after it
    * - ``dflt_split``
-     - small
+     - small, full
      - Default action and counter clear whose token falls inside one release group
    * - ``dflt_stall``
      - small
      - Default action written while unclassified frames wait in the record FIFO
+   * - ``stall_edge``
+     - full
+     - Full consumer stalls at 64-byte line rate that fill the record FIFO to within a few records of its capacity, with demotion and no loss
+   * - ``stall_loss``
+     - full
+     - A stall two cycles longer than the longest of ``stall_edge``, and one well past the capacity, lose frames. Every handle comes back in a descriptor or is missing from the stream, the missing ones equal ``STAT_LOST`` and ``IRQ_LOST`` is set
+   * - ``stall_cmd``
+     - full
+     - Default action writes and counter read-and-clears that complete inside long stalls, held frames keeping the default in force at their release
+   * - ``stall_short``
+     - full
+     - Stalls of four cycles at 64-byte line rate, and one-cycle stalls on bursts of four frames a cycle. Every frame released 10 or more cycles after ``i_axis_tready`` returns is shown at t + 72
+   * - ``stall_beat``
+     - full
+     - At four frames a cycle, a stall that fills the record FIFO, one beat taken (or two, in a row or two cycles apart) and a second stall. The sequence numbers missing from the stream equal the model's lost frames, and the backlog then drains in beats of four descriptors, one a cycle
+   * - ``reset_drain``
+     - full
+     - Reset while a filled record FIFO drains to a ready consumer. No descriptor is presented before the first new frame's t + 72, and frames and a host access in the first cycle after reset are handled normally
    * - ``tcp_doff``
      - small
      - TCP data offset past the end of a 64-byte frame, after stale window bytes
@@ -110,8 +128,8 @@ Top-level tests
      - full
      - 20,000 frames of 64 to 1,518 bytes at line rate (200,000 in ``make test-long``)
    * - ``target_counters``
-     - small
-     - 10,000 table writes under traffic, every counter against the model
+     - small, full
+     - 10,000 table writes under traffic paced at 400GbE, every counter against the model. At full size most of the 256 rules are hit, with 64-byte frames for the first half of the writes and the 64 to 1,518-byte mix for the second
    * - ``stats_irq``
      - small
      - MAC errors, bus errors, discards, demotion, loss and bypass against every statistic, STATS_CLEAR, IRQ_STATUS, IRQ_ENABLE and ``o_irq``
@@ -148,3 +166,165 @@ Models and mutants
 ``make model`` runs the Murphi models of ``dv/model`` (see its README). The
 mutant table in ``dv/mutants`` lists deliberate one-line faults, each run on a
 copy of the RTL against the test named in the table.
+
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the RTL and counts
+the cover points of the test plan. It builds instrumented copies of the unit
+testbenches and of the top-level builds in ``build/cov`` with Verilator
+(``--coverage-line --coverage-user``, no toggle coverage), runs them, merges
+the data with ``verilator_coverage`` and summarizes it with ``lcov``. It
+prints the figures of every unit and of the whole RTL and the count of every
+cover point, and writes an HTML report to ``build/cov/html``.
+
+The runs are every unit testbench, with the seeds and parameter sets of its
+own make target, and every top-level test of ``make test`` except
+``target_64b``, ``target_mix``, ``target_counters`` on the full build and the
+``stall_`` tests. These long runs are left out to keep the CI time
+down, and the figures below do not include them. A run that ends but fails
+its own check still counts, and the target names it.
+
+A line is covered when a statement on it has been executed. The branches are
+Verilator's coverage points (each arm of an ``if`` or ``case`` and each
+statement block), which ``verilator_coverage --write-info`` hands to lcov per
+line and per instance. A branch is covered when its point has been counted
+at least once. The target fails when a unit or the total is below 90% of
+lines or of branches, when a run leaves no coverage data, or when a file of
+``rtl/gec.f`` has not been measured. ``gec_top`` and ``gec_pkg`` are the
+exception, because they contain only instances and declarations, which
+line coverage does not count.
+
+Exclusions are ``coverage_off`` entries in ``dv/cover/exclusions.vlt``, each
+with its reason on the line above, and every instrumented build reads that
+file. No line is excluded.
+
+.. list-table:: Coverage by unit (``make coverage``)
+   :header-rows: 1
+
+   * - Unit
+     - Files
+     - Lines
+     - Branches
+   * - ``gec_ing``
+     - ``gec_ing``, ``gec_ing_hq``, ``gec_ing_rec``
+     - 100.0% (591 of 591)
+     - 96.8% (2,417 of 2,498)
+   * - ``gec_prs``
+     - ``gec_prs``, ``gec_prs_stage``, ``gec_ptb``, ``gec_ptb_port``
+     - 99.6% (232 of 233)
+     - 97.0% (1,663 of 1,714)
+   * - ``gec_crt``
+     - ``gec_crt``, ``gec_crt_bank``
+     - 100.0% (53 of 53)
+     - 99.3% (274 of 276)
+   * - ``gec_rul``
+     - ``gec_rul``, ``gec_rul_bank``, ``gec_rul_prio``
+     - 100.0% (66 of 66)
+     - 100.0% (403 of 403)
+   * - ``gec_act``
+     - ``gec_act``, ``gec_act_table``, ``gec_act_cnt``
+     - 100.0% (184 of 184)
+     - 100.0% (446 of 446)
+   * - ``gec_out``
+     - ``gec_out``, ``gec_out_fifo``, ``gec_out_rec``
+     - 100.0% (411 of 411)
+     - 100.0% (1,166 of 1,166)
+   * - ``gec_csr``
+     - ``gec_csr``
+     - 99.5% (190 of 191)
+     - 98.9% (453 of 458)
+   * - ``gec_ram``
+     - ``gec_ram_sp``, ``gec_ram_1r1w``
+     - 100.0% (14 of 14)
+     - 100.0% (48 of 48)
+   * - ``gec_top``
+     - ``gec_top``
+     - no statements
+     - no statements
+   * - Total
+     - every file of ``rtl/gec.f``
+     - 99.9% (1,741 of 1,743)
+     - 98.0% (6,870 of 7,009)
+
+The uncovered lines are the failing arm of a function that only an
+assertion in ``gec_prs`` calls, and the default arm of the register read
+decode in ``gec_csr``.
+
+Cover points
+~~~~~~~~~~~~
+
+Each cover point is a ``cover property`` in a checker module of
+``dv/cover``, bound to the ports of ``gec_ing``, ``gec_prs``, ``gec_act`` or
+``gec_out`` as they are wired in ``gec_top``, so that the points do not
+depend on the insides of the units. They are bound into the top-level builds
+only. ``make coverage`` reports the count of each point summed over its
+instances, and a point with no count as missed. A missed point does not fail
+the target. The queue points are observed on the events of ``gec_ing``, the
+exception, window, IPv6 and MPLS points on the lane input, jump keys and
+lane output of ``gec_prs``, the rule points on the counter queue inputs of
+``gec_act``, and the token, demotion and loss points on the release inputs
+and events of ``gec_out``.
+
+The IPv6 and MPLS points recognize the layers of the standard program
+(``dv/tests/cases/std_program.py``): parse state 3 with key masks 0x00 and
+0xFF for an IP next header, and parse state 2 with masks 0x01 and 0xF0 for
+a label. Only ``std_stacks`` loads that program.
+
+.. list-table:: Cover points (``make coverage``)
+   :header-rows: 1
+
+   * - Point
+     - Condition
+     - Result
+   * - ``cp_sop4``
+     - Four SOPs in one bus cycle (``gec_ing`` events)
+     - hit (7 tests)
+   * - ``cp_sop4_queue_nearly_full``
+     - Four SOPs in one cycle with room in the header queue for one to three of them
+     - hit (``burst4``, ``stats_irq``, ``age_limit``)
+   * - ``cp_bypass_age``
+     - A frame bypassed at the dispatch age limit
+     - hit (``age_limit``)
+   * - ``cp_exc_overrun``
+     - A frame leaves a lane with window overrun
+     - hit (4 tests)
+   * - ``cp_exc_trunc``
+     - A frame leaves a lane with truncation
+     - hit (20 tests)
+   * - ``cp_exc_zero_len``
+     - A frame leaves a lane with zero length
+     - hit (4 tests)
+   * - ``cp_exc_layers``
+     - A frame leaves a lane with too many layers
+     - hit (4 tests)
+   * - ``cp_header_crosses_window``
+     - Window overrun on a layer that starts at or below byte 192, so that its key and length bytes lie in the window and only its end or a field lies past it
+     - hit (4 tests)
+   * - ``cp_ipv6_ext_chain``
+     - IPv6 extension headers (next header 0, 43, 44, 51 or 60) at the keys of two consecutive stages of one frame
+     - hit (``std_stacks``)
+   * - ``cp_mpls_bottom_of_stack``
+     - A label without bottom of stack followed in the next stage by a label with it
+     - hit (``std_stacks``)
+   * - ``cp_rule_b2b_lane``
+     - Two updates for one rule next to each other in one lane's counter queue, pushed in one cycle or in consecutive cycles
+     - hit (30 tests)
+   * - ``cp_rule_b2b_cross``
+     - Updates for one rule in both lanes, in one cycle or in consecutive cycles
+     - hit (27 tests)
+   * - ``cp_rule_hit_token_hit``
+     - An update, a counter token for the same rule and another update, next to each other in one lane's queue
+     - hit (``dflt_split``, ``target_counters``)
+   * - ``cp_token_split_release``
+     - A default action or counter token released in a cycle that also releases frames before it and after it
+     - hit (6 tests)
+   * - ``cp_demoted``
+     - A frame demoted at release
+     - hit (6 tests)
+   * - ``cp_lost``
+     - A frame lost at release
+     - hit (3 tests)
+   * - ``cp_demoted_and_lost``
+     - Demotion and loss in one release cycle
+     - hit (``backpressure`` on the full build)

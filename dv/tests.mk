@@ -27,6 +27,9 @@ TB_TESTS := \
 	stall_loss:full:36 \
 	stall_cmd:full:37 \
 	stall_edge:full:35 \
+	stall_beat:full:40 \
+	reset_drain:full:41 \
+	stall_short:full:39 \
 	smoke:small:1 \
 	random:small:2 \
 	burst4:small:3 \

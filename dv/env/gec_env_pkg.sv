@@ -229,6 +229,7 @@ package gec_env_pkg;
     int latency_checked;
     logic [HANDLE_W-1:0] drop_handles[$];
     logic [HANDLE_W-1:0] lost_handles[$];
+    int lost_seqs[$];
     logic [HANDLE_W-1:0] taken_handles[$];
     int rule_seen[int];
     bit log_rules;
@@ -787,6 +788,7 @@ package gec_env_pkg;
         irq_status[IRQ_LOST] = 1;
         frames_lost++;
         lost_handles.push_back(f.handle);
+        lost_seqs.push_back(f.seq);
         return;
       end
       d.handle = f.handle;

@@ -210,6 +210,13 @@ package gec_tb_pkg;
     bit log_taken;
     desc_t taken_desc[$];
     int taken_cyc[$];
+    bit log_lat;
+    int lat_ready[$];
+    int lat_shown[$];
+    bit log_beats;
+    int beat_cyc[$];
+    int beat_slots[$];
+    bit beat_ready[$];
 
     function void clear();
       ready_cyc.delete();
@@ -242,6 +249,13 @@ package gec_tb_pkg;
 
     function void out(logic tvalid, logic tready, logic [AXIS_DATA_W-1:0] tdata,
                       logic [AXIS_KEEP_W-1:0] tkeep, int cyc);
+      if (log_beats) begin
+        int slots = 0;
+        if (tvalid === 1'b1) for (int i = 0; i < DESC_SLOTS; i++) if (tkeep[32*i] === 1'b1) slots++;
+        beat_cyc.push_back(cyc);
+        beat_slots.push_back(slots);
+        beat_ready.push_back(tready === 1'b1);
+      end
       if (tvalid !== 1'b1) return;
       for (int i = 0; i < DESC_SLOTS; i++) begin
         desc_t d;
@@ -265,6 +279,10 @@ package gec_tb_pkg;
           int lat = shown_cyc[h] - ready_cyc[h];
           if (lat < lat_min) lat_min = lat;
           if (lat > lat_max) lat_max = lat;
+          if (log_lat) begin
+            lat_ready.push_back(ready_cyc[h]);
+            lat_shown.push_back(shown_cyc[h]);
+          end
           ready_cyc.delete(h);
         end
         shown_cyc.delete(h);
@@ -280,10 +298,18 @@ package gec_tb_pkg;
 
   // descriptor consumer
   class gec_consumer;
-    int ready_pct   = 100;
+    int ready_pct = 100;
     int stall_left;
+    int cyc;
+    bit low_at[int];
 
+    // the cycle count follows the testbench, one call per cycle
     function logic next();
+      cyc++;
+      if (low_at.exists(cyc)) begin
+        low_at.delete(cyc);
+        return 1'b0;
+      end
       if (stall_left > 0) begin
         stall_left--;
         return 1'b0;

@@ -990,11 +990,352 @@ package gec_sys_tests_pkg;
       for (int r = 0; r < 4; r++) api.cnt_read(r, 0);
     endtask
 
+    // short stalls, then back to t + 72
+    int stall_low [$];
+    int stall_back[$];
+
+    // tready low in cycles from to from + cycles - 1
+    function void stall_at(int from, int cycles);
+      for (int c = from; c < from + cycles; c++) cons.low_at[c] = 1;
+      stall_low.push_back(from);
+      stall_back.push_back(from + cycles);
+    endfunction
+
+    // every frame released 10 or more cycles after tready returns, and shown before the next
+    // stall begins, is shown at t + 72
+    task check_recovered(string name);
+      int checked = 0;
+      int late = 0;
+      int lat_lo = 1 << 30;
+      int lat_hi = 0;
+      int held_hi = 0;
+      foreach (meter.lat_ready[i]) begin
+        int t = meter.lat_ready[i];
+        int lat = meter.lat_shown[i] - t;
+        int back = -1;
+        int next_low = 1 << 30;
+        foreach (stall_back[j])
+        if (stall_back[j] <= t + RELEASE_AT && stall_back[j] > back) back = stall_back[j];
+        foreach (stall_low[j])
+        if (stall_low[j] >= back && stall_low[j] < next_low) next_low = stall_low[j];
+        if (lat > held_hi) held_hi = lat;
+        if (back < 0 || t + RELEASE_AT < back + 10 || t + LATENCY > next_low) continue;
+        checked++;
+        if (lat < lat_lo) lat_lo = lat;
+        if (lat > lat_hi) lat_hi = lat;
+        if (lat != LATENCY) begin
+          late++;
+          if (late <= 10)
+            api.error($sformatf(
+                      "%s: frame of t %0d released %0d cycles after tready returned, shown at t + %0d",
+                      name,
+                      t,
+                      t + RELEASE_AT - back,
+                      lat
+                      ));
+        end
+      end
+      $display(
+          "stall_short: %s, %0d stalls, %0d frames released 10 or more cycles after tready returned, latency %0d to %0d, longest latency of any frame %0d",
+          name, stall_back.size(), checked, lat_lo, lat_hi, held_hi);
+      if (checked == 0) api.error($sformatf("%s: no frame released after a stall", name));
+      if (held_hi <= LATENCY) api.error($sformatf("%s: the stalls delayed no frame", name));
+    endtask
+
+    task test_stall_short();
+      load_basic_program();
+      meter.log_lat = 1;
+      stall_low.delete();
+      stall_back.delete();
+
+      // four cycles of stall at 64-byte line rate, the first on the stream near frame 200
+      mac.pace = 1;
+      traffic_stop = 0;
+      fork
+        traffic_64();
+        begin
+          for (int rep = 0; rep < 6; rep++) begin
+            while (mac.sent < 200 + 450 * rep + int'($urandom_range(7))) @(api.tick);
+            stall_at(api.cyc + LATENCY, 4);
+          end
+          api.wait_cycles(400);
+          traffic_stop = 1;
+        end
+      join
+      drain();
+      check_recovered("line rate");
+
+      // one-cycle stalls on bursts of four frames a cycle, up to eight cycles long, with gaps
+      // that let the backlog drain
+      stall_low.delete();
+      stall_back.delete();
+      meter.lat_ready.delete();
+      meter.lat_shown.delete();
+      mac.pace = 0;
+      for (int burst = 0; burst < 120; burst++) begin
+        int len = int'($urandom_range(1, 8));
+        int first = api.cyc + 1;
+        int at = int'($urandom_range(len - 1));
+        for (int i = 0; i < SEG_NUM * len; i++)
+        send_frame(64, 1'($urandom_range(1)), ($urandom_range(1) != 0) ? 17 : 6, ($urandom_range(1
+                   ) != 0) ? 53 : 80);
+        stall_at(first + LATENCY + at, 1);
+        if (at + 2 < len && $urandom_range(1) != 0)
+          stall_at(first + LATENCY + int'($urandom_range(at + 2, len - 1)), 1);
+        api.wait_cycles(len + int'($urandom_range(3, 12)));
+      end
+      drain();
+      check_recovered("bursts");
+      meter.log_lat = 0;
+      for (int r = 0; r < 4; r++) api.cnt_read(r, 0);
+    endtask
+
+    // from the return of tready, beats of four until fewer than four records remain
+    function void check_drain(int back);
+      int full = 0;
+      int phase = 0;
+      int stray = 0;
+      int after = 0;
+      foreach (meter.beat_cyc[j]) begin
+        if (meter.beat_cyc[j] < back) continue;
+        if (!meter.beat_ready[j]) begin
+          api.error($sformatf("tready low in cycle %0d of the drain", meter.beat_cyc[j]));
+          break;
+        end
+        after += meter.beat_slots[j];
+        if (phase == 0 && meter.beat_slots[j] == DESC_SLOTS) full++;
+        else if (phase == 0) phase = meter.beat_slots[j] > 0 ? 1 : 2;
+        else if (meter.beat_slots[j] > 0) stray++;
+      end
+      $display(
+          "stall_beat: %0d descriptors after tready returned, %0d beats of four in a row, then %0d",
+          after, full, after - DESC_SLOTS * full);
+      if (full != after / DESC_SLOTS || stray != 0)
+        api.error($sformatf(
+                  "drain of %0d descriptors took %0d beats of four in a row and %0d more beats",
+                  after,
+                  full,
+                  stray
+                  ));
+      if (after < REC_QUEUE_CAP) api.error($sformatf("only %0d descriptors drained", after));
+    endfunction
+
+    // full stall at four frames a cycle until the record store is full, one beat taken (or two,
+    // two cycles apart or in a row), stall again, then drain
+    task test_stall_beat();
+      int stall = REC_QUEUE_CAP / SEG_NUM + 40;
+      int second[3] = '{0, 2, 1};
+      int total;
+      int lost_dut[$];
+      bit seen[int];
+      int i;
+      string ranges = "";
+      load_basic_program();
+      meter.log_taken = 1;
+      mac.pace = 0;
+      for (int rep = 0; rep < 3; rep++) begin
+        int beat;
+        int back;
+        string how;
+        meter.log_beats = 1;
+        meter.beat_cyc.delete();
+        meter.beat_slots.delete();
+        meter.beat_ready.delete();
+        traffic_stop = 0;
+        fork
+          traffic_64();
+          begin
+            api.wait_cycles(150);
+            model.recq_peak = 0;
+            stall_at(api.cyc + 1, stall);
+            beat = api.cyc + 1 + stall;
+            if (second[rep] > 1) stall_at(beat + 1, second[rep] - 1);
+            back = beat + second[rep] + 41;
+            stall_at(back - 40, 40);
+            while (api.cyc < back) @(api.tick);
+            traffic_stop = 1;
+          end
+        join
+        drain();
+        how = second[rep] == 0 ? "one beat taken" : second[rep] == 1 ? "two beats taken in a row" :
+            "two beats taken two cycles apart";
+        $display("stall_beat: stall %0d cycles, record store peak %0d of %0d, %s", stall,
+                 model.recq_peak, REC_QUEUE_CAP, how);
+        if (model.recq_peak != REC_QUEUE_CAP) api.error("the stall did not fill the record store");
+        check_drain(back);
+        meter.log_beats = 0;
+      end
+
+      // lost sequence numbers, from the stream and from the model
+      foreach (meter.taken_desc[j]) seen[int'(meter.taken_desc[j].seq)] = 1;
+      total = model.next_seq;
+      for (int s = 0; s < total; s++) if (!seen.exists(s % (1 << SEQ_W))) lost_dut.push_back(s);
+      i = 0;
+      while (i < model.lost_seqs.size()) begin
+        int j = i;
+        while (j + 1 < model.lost_seqs.size() && model.lost_seqs[j+1] == model.lost_seqs[j] + 1) begin
+          j++;
+        end
+        ranges = {ranges, $sformatf(" %0d-%0d", model.lost_seqs[i], model.lost_seqs[j])};
+        i = j + 1;
+      end
+      $display("stall_beat: %0d of %0d frames lost, model lost seq%s", lost_dut.size(), total,
+               ranges);
+      if (model.lost_seqs.size() == 0) api.error("the model lost no frame");
+      if (lost_dut.size() != model.lost_seqs.size())
+        api.error($sformatf(
+                  "%0d sequence numbers missing from the stream, model lost %0d",
+                  lost_dut.size(),
+                  model.lost_seqs.size()
+                  ));
+      foreach (lost_dut[j])
+        if (j < model.lost_seqs.size() && lost_dut[j] != model.lost_seqs[j]) begin
+          api.error($sformatf(
+                    "lost seq %0d missing from the stream where the model lost seq %0d",
+                    lost_dut[j],
+                    model.lost_seqs[j]
+                    ));
+          break;
+        end
+      meter.log_taken = 0;
+      for (int r = 0; r < 4; r++) api.cnt_read(r, 0);
+    endtask
+
+    // reset while a filled record store drains to a ready consumer
+    task test_reset_drain();
+      int into[6] = '{2, 15, 40, 70, 100, 130};
+      load_basic_program();
+      meter.log_lat   = 1;
+      meter.log_beats = 1;
+      for (int rep = 0; rep < 6; rep++) begin
+        int stall = 300;
+        int back;
+        int first_cyc;
+        int frame_t;
+        int held;
+        int shown = -1;
+        int normal = 0;
+        int slow = 0;
+        int delay = (rep % 2 != 0) ? 9 + 5 * rep : 0;
+        int count = 1 + rep % SEG_NUM;
+        bus_t q[$];
+        bus_t b;
+        q.delete();
+        b = '0;
+        meter.lat_ready.delete();
+        meter.lat_shown.delete();
+        meter.beat_cyc.delete();
+        meter.beat_slots.delete();
+        meter.beat_ready.delete();
+        mac.pace = 1;
+        traffic_stop = 0;
+        fork
+          traffic_64();
+          begin
+            api.wait_cycles(150);
+            stall_at(api.cyc + 1, stall);
+            back = api.cyc + 1 + stall;
+            while (api.cyc < back + into[rep]) @(api.tick);
+            traffic_stop = 1;
+          end
+        join
+        reset_with(1 + rep % 4);
+
+        // frames in the first cycle after reset, or some cycles later
+        repeat (delay) q.push_back('0);
+        for (int k = 0; k < count; k++) put_seg(b, k, 1, 1, 0);
+        q.push_back(b);
+        api.inject_q = q;
+        fork
+          begin
+            api.wait_cycles(MODEL_LAG - 1);
+            held = model.recq.size();
+          end
+          begin
+            logic [31:0] v;
+            logic [ 1:0] resp;
+            case (rep % 3)
+              0: begin
+                api.reg_read(REG_ID, v);
+                if (v !== ID_VALUE) api.error($sformatf("ID %h in the first cycle after reset", v));
+              end
+              1: begin
+                api.reg_write(REG_IRQ_ENABLE, 32'h55, resp);
+                if (resp !== RESP_OKAY) api.error("first-cycle write refused");
+                api.reg_read(REG_IRQ_ENABLE, v);
+                if (v !== 32'h55) api.error($sformatf("IRQ_ENABLE %h after first-cycle write", v));
+              end
+              default: begin
+                api.reg_write(REG_DATA, 32'h3, resp);
+                if (resp !== RESP_OKAY) api.error("first-cycle DATA write refused");
+                api.cmd_issue(T_START, O_WRITE, 0);
+                api.wait_not_busy();
+                api.tbl_check(T_START, 0);
+              end
+            endcase
+          end
+          begin
+            while (!api.rst_n) @(api.tick);
+            first_cyc = api.cyc;
+          end
+        join
+        api.mac_gate_reset = 0;
+
+        // line rate again with the program reloaded under traffic
+        traffic_stop = 0;
+        fork
+          begin
+            while (api.inject_q.size() > 0) @(api.tick);
+            traffic_64();
+          end
+          begin
+            load_basic_program();
+            api.wait_cycles(200);
+            traffic_stop = 1;
+          end
+        join
+        drain();
+        check_all_stats("reset in a drain");
+
+        frame_t = first_cyc + delay;
+        foreach (meter.beat_cyc[j])
+        if (meter.beat_cyc[j] >= first_cyc && meter.beat_slots[j] > 0) begin
+          shown = meter.beat_cyc[j];
+          break;
+        end
+        foreach (meter.lat_ready[j]) begin
+          if (meter.lat_ready[j] < first_cyc) continue;
+          if (meter.lat_shown[j] - meter.lat_ready[j] == LATENCY) normal++;
+          else slow++;
+        end
+        $display(
+            "reset_drain: reset of %0d cycles %0d cycles into the drain, about %0d records held, first frame %0d cycles after reset, first o_axis_tvalid at t + %0d, %0d later frames at t + %0d, %0d not",
+            1 + rep % 4, into[rep], held, delay, shown - frame_t, normal, LATENCY, slow);
+        if (held < 64) api.error($sformatf("only %0d records held at reset", held));
+        if (shown != frame_t + LATENCY)
+          api.error($sformatf(
+                    "first o_axis_tvalid after reset in cycle %0d, expected %0d (t + %0d)",
+                    shown,
+                    frame_t + LATENCY,
+                    LATENCY
+                    ));
+        if (slow != 0)
+          api.error($sformatf("%0d frames after reset not shown at t + %0d", slow, LATENCY));
+        if (normal < 100) api.error($sformatf("only %0d frames after reset", normal));
+      end
+      meter.log_lat   = 0;
+      meter.log_beats = 0;
+      for (int r = 0; r < 4; r++) api.cnt_read(r, 0);
+    endtask
+
     task run_test(string name);
       case (name)
         "stall_edge": test_stall_edge();
         "stall_loss": test_stall_loss();
         "stall_cmd": test_stall_cmd();
+        "stall_short": test_stall_short();
+        "stall_beat": test_stall_beat();
+        "reset_drain": test_reset_drain();
         "target_64b": test_target_64b();
         "target_mix": test_target_mix();
         "target_counters": test_target_counters();
