@@ -16,9 +16,10 @@ SLANG_LINT := slang --quiet --top $(TOP) -Werror -f $(FILELIST)
 MODELS := gec_cmd gec_lane gec_cnt
 MODEL_TIMEOUT := 300
 
-SYNTH_UNITS ?= gec_ing gec_prs gec_ptb gec_crt gec_rul gec_act gec_out gec_csr
+SYNTH_UNITS ?= gec_ing gec_parse gec_crt gec_rul gec_act gec_out gec_csr
+PNR_UNITS ?= gec_act
 
-.PHONY: lint elab test model synth formal mutants clean
+.PHONY: lint elab test model synth pnr gls formal mutants clean
 
 lint:
 	$(VERILATOR_LINT)
@@ -61,6 +62,15 @@ synth: $(SYNTH_UNITS:%=synth-%)
 
 synth-%: syn/%/config.mk syn/constraint.sdc
 	syn/synth.sh $*
+
+pnr: $(PNR_UNITS:%=pnr-%)
+	$(MAKE) gls
+
+pnr-%: syn/%/config.mk syn/constraint.sdc
+	syn/pnr.sh $*
+
+gls:
+	syn/gls.sh
 
 clean:
 	rm -rf build
