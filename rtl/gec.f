@@ -6,8 +6,10 @@ rtl/gec_ing_rec.sv
 rtl/gec_ing.sv
 rtl/gec_ptb.sv
 rtl/gec_prs.sv
+rtl/gec_crt_bank.sv
 rtl/gec_crt.sv
 rtl/gec_rul_prio.sv
+rtl/gec_rul_bank.sv
 rtl/gec_rul.sv
 rtl/gec_act_table.sv
 rtl/gec_act_cnt.sv

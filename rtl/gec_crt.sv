@@ -25,32 +25,28 @@ module gec_crt
   localparam int BANK_IDX_W = CONT_IDX_W;
   localparam int ENTRY_IDX_W = $clog2(CRIT_PER_BANK_MAX);
 
-  // criteria storage
-  logic       [   CONT_NUM-1:0][CRIT_PER_BANK-1:0][CONT_W-1:0] value_r;
-  logic       [   CONT_NUM-1:0][CRIT_PER_BANK-1:0][CONT_W-1:0] mask_r;
-  logic       [   CONT_NUM-1:0][CRIT_PER_BANK-1:0]             valid_r;
-
   // command decode
-  logic                                                        tok;
-  logic                                                        cmd_hit;
-  logic                                                        cmd_write;
-  logic       [ BANK_IDX_W-1:0]                                cmd_bank;
-  logic       [ENTRY_IDX_W-1:0]                                cmd_entry;
-  logic                                                        cmd_in_range;
-  crit_t                                                       cmd_wdata;
-  crit_t                                                       read_entry;
+  logic                                                              tok;
+  logic                                                              cmd_hit;
+  logic                                                              cmd_write;
+  logic       [ BANK_IDX_W-1:0]                                      cmd_bank;
+  logic       [ENTRY_IDX_W-1:0]                                      cmd_entry;
+  logic                                                              cmd_in_range;
+  crit_t                                                             cmd_wdata;
+  logic       [   CONT_NUM-1:0]                                      bank_write;
+  crit_t      [   CONT_NUM-1:0]                                      bank_rdata;
+  crit_t                                                             read_entry;
+  logic                                                              done_r;
+  crit_t                                                             rdata_r;
+  logic                                                              unused_cmd_data;
 
-  // compare pipeline
-  lane_meta_t [   LANE_NUM-1:0]                                meta_r;
-  logic       [   LANE_NUM-1:0][     CRIT_MAX-1:0]             match_nxt;
-  logic       [   LANE_NUM-1:0][     CRIT_MAX-1:0]             match_r;
-  logic       [   LANE_NUM-1:0][     CONT_NUM-1:0]             cont_valid_r;
-  lane_meta_t [   LANE_NUM-1:0]                                out_meta_r;
-  logic       [   LANE_NUM-1:0][     CRIT_MAX-1:0]             crit_nxt;
-  logic       [   LANE_NUM-1:0][     CRIT_MAX-1:0]             crit_r;
-  logic                                                        done_r;
-  crit_t                                                       rdata_r;
-  logic                                                        unused_cmd_data;
+  // lane pipeline
+  lane_meta_t [   LANE_NUM-1:0]                                      meta_r;
+  lane_meta_t [   LANE_NUM-1:0]                                      out_meta_r;
+  logic       [   LANE_NUM-1:0]                                      frame_valid;
+  logic       [   CONT_NUM-1:0][LANE_NUM-1:0][           CONT_W-1:0] bank_cont;
+  logic       [   CONT_NUM-1:0][LANE_NUM-1:0]                        bank_cont_valid;
+  logic       [   CONT_NUM-1:0][LANE_NUM-1:0][CRIT_PER_BANK_MAX-1:0] bank_crit;
 
   // token at the compare cycle
   assign tok = i_meta[0].tok;
@@ -63,45 +59,14 @@ module gec_crt
   assign unused_cmd_data = ^i_cmd_data[CMD_DATA_W-1:CRIT_W];
 
   // table write
-  always_ff @(posedge i_clk) begin
+  always_comb begin
     for (int bank = 0; bank < CONT_NUM; bank++) begin
-      for (int entry = 0; entry < CRIT_PER_BANK; entry++) begin
-        if (cmd_write && cmd_in_range && (cmd_bank == BANK_IDX_W'(bank)) &&
-            (cmd_entry == ENTRY_IDX_W'(entry))) begin
-          value_r[bank][entry] <= cmd_wdata.value;
-          mask_r[bank][entry]  <= cmd_wdata.mask;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      valid_r <= '0;
-    end else begin
-      for (int bank = 0; bank < CONT_NUM; bank++) begin
-        for (int entry = 0; entry < CRIT_PER_BANK; entry++) begin
-          if (cmd_write && cmd_in_range && (cmd_bank == BANK_IDX_W'(bank)) &&
-              (cmd_entry == ENTRY_IDX_W'(entry))) begin
-            valid_r[bank][entry] <= cmd_wdata.valid;
-          end
-        end
-      end
+      bank_write[bank] = cmd_write && cmd_in_range && (cmd_bank == BANK_IDX_W'(bank));
     end
   end
 
   // table read
-  always_comb begin
-    read_entry = '0;
-    for (int bank = 0; bank < CONT_NUM; bank++) begin
-      for (int entry = 0; entry < CRIT_PER_BANK; entry++) begin
-        if (cmd_in_range && (cmd_bank == BANK_IDX_W'(bank)) &&
-            (cmd_entry == ENTRY_IDX_W'(entry)) && valid_r[bank][entry]) begin
-          read_entry = '{valid: 1'b1, mask: mask_r[bank][entry], value: value_r[bank][entry]};
-        end
-      end
-    end
-  end
+  assign read_entry = cmd_in_range ? bank_rdata[cmd_bank] : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -117,59 +82,54 @@ module gec_crt
     end
   end
 
-  // compare cycle
-  for (genvar lane = 0; lane < LANE_NUM; lane++) begin : g_cmp_lane
-    for (genvar bank = 0; bank < CONT_NUM; bank++) begin : g_cmp_bank
-      for (genvar entry = 0; entry < CRIT_PER_BANK_MAX; entry++) begin : g_cmp_entry
-        if (entry < CRIT_PER_BANK) begin : g_built
-          assign match_nxt[lane][bank*CRIT_PER_BANK_MAX+entry] =
-              valid_r[bank][entry] &&
-              (((i_cont[lane][bank] ^ value_r[bank][entry]) & mask_r[bank][entry]) == '0);
-        end else begin : g_absent
-          assign match_nxt[lane][bank*CRIT_PER_BANK_MAX+entry] = 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      meta_r <= '0;
-    end else begin
-      meta_r <= i_meta;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    match_r      <= match_nxt;
-    cont_valid_r <= i_cont_valid;
-  end
-
-  // container valid and output register
+  // criteria banks, one per container
   always_comb begin
-    for (int lane = 0; lane < LANE_NUM; lane++) begin
-      for (int bank = 0; bank < CONT_NUM; bank++) begin
-        crit_nxt[lane][bank*CRIT_PER_BANK_MAX+:CRIT_PER_BANK_MAX] =
-            match_r[lane][bank*CRIT_PER_BANK_MAX+:CRIT_PER_BANK_MAX] &
-            {CRIT_PER_BANK_MAX{cont_valid_r[lane][bank] && meta_r[lane].valid}};
+    for (int bank = 0; bank < CONT_NUM; bank++) begin
+      for (int lane = 0; lane < LANE_NUM; lane++) begin
+        bank_cont[bank][lane] = i_cont[lane][bank];
+        bank_cont_valid[bank][lane] = i_cont_valid[lane][bank];
       end
     end
   end
 
+  for (genvar bank = 0; bank < CONT_NUM; bank++) begin : g_bank
+    gec_crt_bank #(
+        .ENTRY_NUM(CRIT_PER_BANK)
+    ) u_bank (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_write      (bank_write[bank]),
+        .i_entry      (cmd_entry),
+        .i_wdata      (cmd_wdata),
+        .o_rdata      (bank_rdata[bank]),
+        .i_cont       (bank_cont[bank]),
+        .i_cont_valid (bank_cont_valid[bank]),
+        .i_frame_valid(frame_valid),
+        .o_crit       (bank_crit[bank])
+    );
+  end
+
+  // meta pipeline
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      meta_r     <= '0;
       out_meta_r <= '0;
     end else begin
+      meta_r     <= i_meta;
       out_meta_r <= meta_r;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    crit_r <= crit_nxt;
+  always_comb begin
+    for (int lane = 0; lane < LANE_NUM; lane++) begin
+      frame_valid[lane] = meta_r[lane].valid;
+      for (int bank = 0; bank < CONT_NUM; bank++) begin
+        o_crit[lane][bank*CRIT_PER_BANK_MAX+:CRIT_PER_BANK_MAX] = bank_crit[bank][lane];
+      end
+    end
   end
 
   assign o_meta      = out_meta_r;
-  assign o_crit      = crit_r;
   assign o_cmd_done  = done_r;
   assign o_cmd_rdata = rdata_r;
 

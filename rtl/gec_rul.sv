@@ -31,39 +31,38 @@ module gec_rul
   localparam int GROUP4_NUM = GROUP3_NUM / RADIX;
   localparam int STAGE_NUM = RUL_LAT;
 
-  // rule storage
-  logic       [ RULE_NUM-1:0][  CRIT_MAX-1:0]                   value_r;
-  logic       [ RULE_NUM-1:0][  CRIT_MAX-1:0]                   mask_r;
-  logic       [ RULE_NUM-1:0]                                   valid_r;
+  // bank split
+  localparam int BANK_RULES = 16;
+  localparam int BANK_NUM = RULE_MAX / BANK_RULES;
+  localparam int ENTRY_IDX_W = $clog2(BANK_RULES);
+  localparam int BANK_IDX_W = RULE_IDX_W - ENTRY_IDX_W;
 
   // command decode
-  logic                                                         cmd_hit;
-  logic                                                         cmd_write;
-  rule_t                                                        cmd_wdata;
-  rule_idx_t                                                    read_addr;
-  logic       [ RULE_MAX-1:0]                                   valid_all;
-  logic       [ RULE_MAX-1:0][  CRIT_MAX-1:0]                   mask_all;
-  logic       [ RULE_MAX-1:0][  CRIT_MAX-1:0]                   value_all;
-  rule_t                                                        read_entry;
-  logic                                                         done_r;
-  rule_t                                                        rdata_r;
-  logic                                                         unused_cmd;
+  logic                                                           cmd_hit;
+  logic                                                           cmd_write;
+  rule_t                                                          cmd_wdata;
+  logic       [ BANK_IDX_W-1:0]                                   cmd_bank;
+  logic       [ENTRY_IDX_W-1:0]                                   cmd_entry;
+  rule_t      [   BANK_NUM-1:0]                                   bank_rdata;
+  rule_t                                                          read_entry;
+  logic                                                           done_r;
+  rule_t                                                          rdata_r;
+  logic                                                           unused_cmd;
 
   // lane pipeline
-  lane_meta_t [STAGE_NUM-1:0][  LANE_NUM-1:0]                   meta_r;
-  logic       [ LANE_NUM-1:0][  RULE_MAX-1:0][RULE_SEG_NUM-1:0] seg_hit_nxt;
-  logic       [ LANE_NUM-1:0][  RULE_MAX-1:0][RULE_SEG_NUM-1:0] seg_hit_r;
-  logic       [ LANE_NUM-1:0][  RULE_MAX-1:0]                   rule_match;
-  logic       [ LANE_NUM-1:0][GROUP1_NUM-1:0]                   hit1_nxt;
-  logic       [ LANE_NUM-1:0][GROUP1_NUM-1:0][       SEL_W-1:0] idx1_nxt;
-  logic       [ LANE_NUM-1:0][GROUP1_NUM-1:0]                   hit1_r;
-  logic       [ LANE_NUM-1:0][GROUP1_NUM-1:0][       SEL_W-1:0] idx1_r;
-  logic       [ LANE_NUM-1:0][GROUP2_NUM-1:0]                   hit2;
-  logic       [ LANE_NUM-1:0][GROUP2_NUM-1:0][     2*SEL_W-1:0] idx2;
-  logic       [ LANE_NUM-1:0][GROUP3_NUM-1:0]                   hit3;
-  logic       [ LANE_NUM-1:0][GROUP3_NUM-1:0][     3*SEL_W-1:0] idx3;
-  logic       [ LANE_NUM-1:0][GROUP4_NUM-1:0]                   hit4;
-  logic       [ LANE_NUM-1:0][GROUP4_NUM-1:0][     4*SEL_W-1:0] idx4;
+  lane_meta_t [  STAGE_NUM-1:0][  LANE_NUM-1:0]                   meta_r;
+  logic       [   LANE_NUM-1:0][  RULE_MAX-1:0][RULE_SEG_NUM-1:0] seg_hit_r;
+  logic       [   LANE_NUM-1:0][  RULE_MAX-1:0]                   rule_match;
+  logic       [   LANE_NUM-1:0][GROUP1_NUM-1:0]                   hit1_nxt;
+  logic       [   LANE_NUM-1:0][GROUP1_NUM-1:0][       SEL_W-1:0] idx1_nxt;
+  logic       [   LANE_NUM-1:0][GROUP1_NUM-1:0]                   hit1_r;
+  logic       [   LANE_NUM-1:0][GROUP1_NUM-1:0][       SEL_W-1:0] idx1_r;
+  logic       [   LANE_NUM-1:0][GROUP2_NUM-1:0]                   hit2;
+  logic       [   LANE_NUM-1:0][GROUP2_NUM-1:0][     2*SEL_W-1:0] idx2;
+  logic       [   LANE_NUM-1:0][GROUP3_NUM-1:0]                   hit3;
+  logic       [   LANE_NUM-1:0][GROUP3_NUM-1:0][     3*SEL_W-1:0] idx3;
+  logic       [   LANE_NUM-1:0][GROUP4_NUM-1:0]                   hit4;
+  logic       [   LANE_NUM-1:0][GROUP4_NUM-1:0][     4*SEL_W-1:0] idx4;
 
   // token at the compare cycle
   assign cmd_hit = i_meta[0].tok && (i_cmd.table_id == TBL_RULE);
@@ -71,38 +70,11 @@ module gec_rul
   assign cmd_wdata = i_cmd_data[RULE_W-1:0];
   assign unused_cmd = ^{i_cmd_data[CMD_DATA_W-1:RULE_W], i_cmd.addr[TBL_ADDR_W-1:RULE_IDX_W]};
 
-  // table write, whole rule at once
-  always_ff @(posedge i_clk) begin
-    for (int rule = 0; rule < RULE_NUM; rule++) begin
-      if (cmd_write && (i_cmd.addr[RULE_IDX_W-1:0] == RULE_IDX_W'(rule))) begin
-        value_r[rule] <= cmd_wdata.value;
-        mask_r[rule]  <= cmd_wdata.mask;
-      end
-    end
-  end
+  // table access by bank and entry
+  assign cmd_bank = i_cmd.addr[ENTRY_IDX_W+:BANK_IDX_W];
+  assign cmd_entry = i_cmd.addr[ENTRY_IDX_W-1:0];
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      valid_r <= '0;
-    end else begin
-      for (int rule = 0; rule < RULE_NUM; rule++) begin
-        if (cmd_write && (i_cmd.addr[RULE_IDX_W-1:0] == RULE_IDX_W'(rule))) begin
-          valid_r[rule] <= cmd_wdata.valid;
-        end
-      end
-    end
-  end
-
-  // table read
-  // The entry is indexed rather than found by a compare loop, which synthesis
-  // keeps as a priority chain as long as the rule count.
-  assign read_addr = i_cmd.addr[RULE_IDX_W-1:0];
-  assign valid_all = RULE_MAX'(valid_r);
-  assign mask_all = (RULE_MAX * CRIT_MAX)'(mask_r);
-  assign value_all = (RULE_MAX * CRIT_MAX)'(value_r);
-  assign read_entry = valid_all[read_addr] ?
-      '{valid: 1'b1, mask: mask_all[read_addr], value: value_all[read_addr]}
-      : '0;
+  assign read_entry = bank_rdata[cmd_bank];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -118,29 +90,40 @@ module gec_rul
     end
   end
 
-  // segment compare
-  // The rule valid bit is folded into segment 0, so that it is read in the
-  // compare cycle together with the value and mask.
-  for (genvar lane = 0; lane < LANE_NUM; lane++) begin : g_cmp_lane
-    for (genvar rule = 0; rule < RULE_MAX; rule++) begin : g_cmp_rule
-      if (rule < RULE_NUM) begin : g_built
-        logic [RULE_SEG_NUM-1:0] seg_equal;
+  // rule banks, segment compare
+  for (genvar bank = 0; bank < BANK_NUM; bank++) begin : g_bank
+    localparam int BUILT_NUM = RULE_NUM - bank * BANK_RULES;
 
-        for (genvar seg = 0; seg < RULE_SEG_NUM; seg++) begin : g_seg
-          assign seg_equal[seg] = ((i_crit[lane][seg*RULE_SEG_W+:RULE_SEG_W] ^
-                                    value_r[rule][seg*RULE_SEG_W+:RULE_SEG_W]) &
-                                   mask_r[rule][seg*RULE_SEG_W+:RULE_SEG_W]) == '0;
-        end
+    if (BUILT_NUM > 0) begin : g_built
+      logic                                                  write;
+      logic [LANE_NUM-1:0][BANK_RULES-1:0][RULE_SEG_NUM-1:0] seg_hit;
 
-        assign seg_hit_nxt[lane][rule] = seg_equal & {{(RULE_SEG_NUM - 1) {1'b1}}, valid_r[rule]};
-      end else begin : g_absent
-        assign seg_hit_nxt[lane][rule] = '0;
+      assign write = cmd_write && (cmd_bank == BANK_IDX_W'(bank));
+
+      gec_rul_bank #(
+          .ENTRY_MAX(BANK_RULES),
+          .ENTRY_NUM(BUILT_NUM < BANK_RULES ? BUILT_NUM : BANK_RULES)
+      ) u_bank (
+          .i_clk    (i_clk),
+          .i_rst_n  (i_rst_n),
+          .i_write  (write),
+          .i_entry  (cmd_entry),
+          .i_wdata  (cmd_wdata),
+          .o_rdata  (bank_rdata[bank]),
+          .i_crit   (i_crit),
+          .o_seg_hit(seg_hit)
+      );
+
+      for (genvar lane = 0; lane < LANE_NUM; lane++) begin : g_lane
+        assign seg_hit_r[lane][bank*BANK_RULES+:BANK_RULES] = seg_hit[lane];
+      end
+    end else begin : g_absent
+      assign bank_rdata[bank] = '0;
+
+      for (genvar lane = 0; lane < LANE_NUM; lane++) begin : g_lane
+        assign seg_hit_r[lane][bank*BANK_RULES+:BANK_RULES] = '0;
       end
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    seg_hit_r <= seg_hit_nxt;
   end
 
   // and stage and first priority level
@@ -239,7 +222,8 @@ module gec_rul
 
   default disable iff (!i_rst_n);
 
-  if (RULE_NUM < 1 || RULE_NUM > RULE_MAX || RULE_MAX != RADIX ** 4) begin : g_param_check
+  if (RULE_NUM < 1 || RULE_NUM > RULE_MAX || RULE_MAX != RADIX ** 4 ||
+      RULE_MAX % BANK_RULES != 0) begin : g_param_check
     $error("gec_rul: RULE_NUM out of range");
   end
 

@@ -1,17 +1,18 @@
 # unit testbenches of gec_crt, gec_rul and gec_csr
 ROOT := $(abspath ../../..)
-BUILD := $(ROOT)/build/crc
+BUILD ?= $(ROOT)/build/crc
 RTL := $(ROOT)/rtl
+JOBS ?= 8
 # the generated C++ is large and the runs are short, so it is compiled without optimization
 VFLAGS := --binary --timing --assert -Wno-fatal -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND \
           --x-initial unique --x-assign unique \
-          --output-split 20000 --output-split-cfuncs 2000 -j 8 \
+          --output-split 20000 --output-split-cfuncs 2000 -j $(JOBS) \
           -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
 RUNFLAGS := +verilator+rand+reset+2
 SEEDS := 1 2 3
 
-CRT_SRC := $(RTL)/gec_pkg.sv $(RTL)/gec_crt.sv tb_crt.sv
-RUL_SRC := $(RTL)/gec_pkg.sv $(RTL)/gec_rul_prio.sv $(RTL)/gec_rul.sv tb_rul.sv
+CRT_SRC := $(RTL)/gec_pkg.sv $(RTL)/gec_crt_bank.sv $(RTL)/gec_crt.sv tb_crt.sv
+RUL_SRC := $(RTL)/gec_pkg.sv $(RTL)/gec_rul_prio.sv $(RTL)/gec_rul_bank.sv $(RTL)/gec_rul.sv tb_rul.sv
 CSR_SRC := $(RTL)/gec_pkg.sv $(RTL)/gec_csr.sv tb_csr.sv
 
 .PHONY: all test crt crt_small rul rul_small csr latch
@@ -45,8 +46,8 @@ YOSYS_CHECK := hierarchy; proc; opt_clean; check -assert; \
                select -assert-none t:$$dlatch t:$$adlatch t:$$sr t:$$dlatchsr
 
 latch:
-	@set -e; cd $(ROOT); for unit in "gec_crt rtl/gec_crt.sv" "gec_csr rtl/gec_csr.sv" \
-	    "gec_rul rtl/gec_rul_prio.sv rtl/gec_rul.sv"; do \
+	@set -e; cd $(ROOT); for unit in "gec_crt rtl/gec_crt_bank.sv rtl/gec_crt.sv" "gec_csr rtl/gec_csr.sv" \
+	    "gec_rul rtl/gec_rul_prio.sv rtl/gec_rul_bank.sv rtl/gec_rul.sv"; do \
 	  set -- $$unit; top=$$1; shift; \
 	  TMPDIR=/tmp yosys -q -l $(BUILD)/yosys_$$top.log \
 	    -p "read_slang rtl/gec_pkg.sv $$* --top $$top; $(YOSYS_CHECK)" \
