@@ -4,7 +4,9 @@ rtl/gec_ram_1r1w.sv
 rtl/gec_ing_hq.sv
 rtl/gec_ing_rec.sv
 rtl/gec_ing.sv
+rtl/gec_ptb_port.sv
 rtl/gec_ptb.sv
+rtl/gec_prs_stage.sv
 rtl/gec_prs.sv
 rtl/gec_crt_bank.sv
 rtl/gec_crt.sv

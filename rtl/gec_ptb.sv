@@ -31,8 +31,6 @@ module gec_ptb
   localparam int LAST_POINT = 3 * STAGE_NUM - 2;
   localparam int JUMP_BODY_W = JUMP_W - 1;
   localparam int UCODE_BODY_W = UCODE_W - 1;
-  localparam int SELECT_LEVELS = $clog2(JT_NUM);
-  localparam int SELECT_NUM = 2 ** SELECT_LEVELS;
 
   // tables
   uc_idx_t                                    start_r;
@@ -41,6 +39,7 @@ module gec_ptb
   logic    [    UC_NUM-1:0]                   ucode_valid_r;
   logic    [    UC_NUM-1:0][UCODE_BODY_W-1:0] ucode_body_r;
   jump_t   [    JT_NUM-1:0]                   jump_entry;
+  jump_t   [    JT_MAX-1:0]                   jump_all;
   ucode_t  [    UC_MAX-1:0]                   ucode_entry;
 
   // pending command
@@ -70,13 +69,20 @@ module gec_ptb
   logic                                       done_r;
   logic    [   UCODE_W-1:0]                   rdata_r;
   logic    [   UCODE_W-1:0]                   rdata_nxt;
+  jump_t                                      jump_stored;
+  ucode_t                                     ucode_stored;
   jump_t                                      jump_read;
   ucode_t                                     ucode_read;
 
   // entry views
-  for (genvar e = 0; e < JT_NUM; e++) begin : g_jump_entry
-    assign jump_entry[e] = jump_t'({jump_valid_r[e], jump_body_r[e]});
-    assign pend_jump_hot[e] = pend_fit_r && (pend_addr_r == TBL_ADDR_W'(e));
+  for (genvar e = 0; e < JT_MAX; e++) begin : g_jump_entry
+    if (e < JT_NUM) begin : g_built
+      assign jump_entry[e] = jump_t'({jump_valid_r[e], jump_body_r[e]});
+      assign jump_all[e] = jump_entry[e];
+      assign pend_jump_hot[e] = pend_fit_r && (pend_addr_r == TBL_ADDR_W'(e));
+    end else begin : g_absent
+      assign jump_all[e] = '0;
+    end
   end
 
   for (genvar e = 0; e < UC_MAX; e++) begin : g_ucode_entry
@@ -140,7 +146,7 @@ module gec_ptb
   assign start_pass = passed_r[0] && pend_write && pend_fit_r && (pend_table_r == TBL_START);
 
   for (genvar s = 0; s < STAGE_NUM; s++) begin : g_pass
-    assign ucode_pass[s] = passed_r[3*s] && pend_write && (pend_table_r == TBL_UCODE);
+    assign ucode_pass[s] = passed_r[3*s] && pend_write && pend_fit_r && (pend_table_r == TBL_UCODE);
     // no frame meets the last compare point before the commit
     if (3 * s + 1 < LAST_POINT) begin : g_jump
       assign jump_pass[s] = passed_r[3*s+1] && pend_write && (pend_table_r == TBL_JUMP);
@@ -154,60 +160,24 @@ module gec_ptb
     assign o_start_idx[l] = start_pass ? shadow_r[UC_IDX_W-1:0] : start_r;
 
     for (genvar s = 0; s < STAGE_NUM; s++) begin : g_stage
-      logic    [    JT_NUM-1:0] match;
-      logic    [    JT_NUM-1:0] match_r;
-      logic                     jump_pass_r;
-      logic    [SELECT_NUM-1:0] tree_hit;
-      uc_idx_t [SELECT_NUM-1:0] tree_next;
-      logic    [SELECT_NUM-1:0] tree_pend;
-
-      // microcode read
-      always_comb begin
-        o_uc_word[l][s] = ucode_entry[i_uc_idx[l][s]];
-        if (ucode_pass[s] && pend_fit_r && (pend_addr_r == TBL_ADDR_W'(i_uc_idx[l][s]))) begin
-          o_uc_word[l][s] = shadow_ucode;
-        end
-      end
-
-      // jump compare
-      always_comb begin
-        for (int e = 0; e < JT_NUM; e++) begin
-          if (jump_pass[s] && pend_jump_hot[e]) begin
-            match[e] =
-                jump_match(shadow_jump.valid, shadow_jump.key, shadow_jump.mask, i_jt_key[l][s]);
-          end else begin
-            match[e] = jump_match(jump_entry[e].valid, jump_entry[e].key, jump_entry[e].mask,
-                                  i_jt_key[l][s]);
-          end
-        end
-      end
-
-      always_ff @(posedge i_clk) begin
-        match_r     <= match;
-        jump_pass_r <= jump_pass[s];
-      end
-
-      // lowest matching entry, pairwise tree reduced in place
-      always_comb begin
-        tree_hit  = '0;
-        tree_next = '0;
-        tree_pend = '0;
-        for (int e = 0; e < JT_NUM; e++) begin
-          tree_hit[e]  = match_r[e];
-          tree_next[e] = jump_entry[e].next;
-          tree_pend[e] = pend_jump_hot[e];
-        end
-        for (int level = 0; level < SELECT_LEVELS; level++) begin
-          for (int n = 0; n < (SELECT_NUM >> (level + 1)); n++) begin
-            tree_next[n] = tree_hit[2*n] ? tree_next[2*n] : tree_next[2*n+1];
-            tree_pend[n] = tree_hit[2*n] ? tree_pend[2*n] : tree_pend[2*n+1];
-            tree_hit[n]  = tree_hit[2*n] || tree_hit[2*n+1];
-          end
-        end
-      end
-
-      assign o_jt_hit[l][s]  = tree_hit[0];
-      assign o_jt_next[l][s] = (jump_pass_r && tree_pend[0]) ? shadow_jump.next : tree_next[0];
+      gec_ptb_port #(
+          .JT_NUM(JT_NUM)
+      ) u_port (
+          .i_clk          (i_clk),
+          .i_jump_entry   (jump_entry),
+          .i_ucode_entry  (ucode_entry),
+          .i_shadow_jump  (shadow_jump),
+          .i_shadow_ucode (shadow_ucode),
+          .i_pend_jump_hot(pend_jump_hot),
+          .i_pend_addr    (pend_addr_r),
+          .i_ucode_pass   (ucode_pass[s]),
+          .i_jump_pass    (jump_pass[s]),
+          .i_uc_idx       (i_uc_idx[l][s]),
+          .o_uc_word      (o_uc_word[l][s]),
+          .i_jt_key       (i_jt_key[l][s]),
+          .o_jt_hit       (o_jt_hit[l][s]),
+          .o_jt_next      (o_jt_next[l][s])
+      );
     end
   end
 
@@ -249,20 +219,15 @@ module gec_ptb
     end
   end
 
+  // An address that fits its table is below the entry count, so its low bits
+  // index the entry directly and the padding is never read.
+  assign jump_stored  = pend_fit_r ? jump_all[pend_addr_r[JT_IDX_W-1:0]] : '0;
+  assign ucode_stored = pend_fit_r ? ucode_entry[pend_addr_r[UC_IDX_W-1:0]] : '0;
+
   // read data, the entry as the next frame sees it
   always_comb begin
-    jump_read = '0;
-    for (int e = 0; e < JT_NUM; e++) begin
-      if (pend_jump_hot[e]) begin
-        jump_read = jump_entry[e];
-      end
-    end
-    ucode_read = '0;
-    for (int e = 0; e < UC_NUM; e++) begin
-      if (pend_fit_r && (pend_addr_r == TBL_ADDR_W'(e))) begin
-        ucode_read = ucode_entry[e];
-      end
-    end
+    jump_read  = jump_stored;
+    ucode_read = ucode_stored;
     if (pend_write && pend_fit_r) begin
       jump_read  = shadow_jump;
       ucode_read = shadow_ucode;
@@ -298,12 +263,6 @@ module gec_ptb
 
   assign o_cmd_done  = done_r;
   assign o_cmd_rdata = rdata_r;
-
-  function automatic logic jump_match(input logic valid, input logic [JT_KEY_W-1:0] value,
-                                      input logic [JT_KEY_W-1:0] mask,
-                                      input logic [JT_KEY_W-1:0] key);
-    jump_match = valid && (((key ^ value) & mask) == '0);
-  endfunction
 
 `ifndef SYNTHESIS
   // token protocol

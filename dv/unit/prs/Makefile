@@ -1,11 +1,11 @@
 ROOT   := $(abspath ../../..)
-BUILD  := $(ROOT)/build/prs
-RTL    := $(addprefix $(ROOT)/rtl/,gec_pkg.sv gec_ptb.sv gec_prs.sv)
+BUILD  ?= $(ROOT)/build/prs
+RTL    := $(addprefix $(ROOT)/rtl/,gec_pkg.sv gec_ptb_port.sv gec_ptb.sv gec_prs_stage.sv gec_prs.sv)
 STAGES ?= 10 3 1
 SEEDS  ?= 1 2 3
 
 VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
-          --timescale 1ns/1ps -Wno-fatal -j 4 --top-module gec_prs_tb
+          --timescale 1ns/1ps -Wno-fatal -j 2 --top-module gec_prs_tb
 
 .PHONY: all lint elab test clean
 
