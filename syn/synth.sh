@@ -14,8 +14,10 @@ fi
 rm -rf "$work"
 mkdir -p "$work"
 
-if ! TMPDIR=/tmp make -C "$FLOW_HOME" DESIGN_CONFIG="$config" WORK_HOME="$work" \
-  synth synth-report >"$work/flow.log" 2>&1; then
+flow=(make -C "$FLOW_HOME" DESIGN_CONFIG="$config" WORK_HOME="$work")
+if ! TMPDIR=/tmp "${flow[@]}" synth >"$work/flow.log" 2>&1 ||
+  ! TMPDIR=/tmp "${flow[@]}" run RUN_SCRIPT="$root/syn/synth_timing.tcl" \
+    RUN_LOG_NAME_STEM=1_3_timing >>"$work/flow.log" 2>&1; then
   tail -n 40 "$work/flow.log"
   echo "error: synthesis of $unit failed, log in $work/flow.log" >&2
   exit 1
