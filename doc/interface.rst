@@ -340,7 +340,7 @@ Every frame is *released* in cycle t + 70, in sequence order, up to four per
 cycle. At release the outcome of each frame is decided once, in sequence
 order.
 
-1. If the record FIFO (128 entries) is full, the frame is *lost*. It gets no
+1. If the record FIFO (1,032 entries) is full, the frame is *lost*. It gets no
    descriptor, its lane result is discarded, ``STAT_LOST`` counts it and
    ``IRQ_LOST`` is set.
 2. Otherwise its record is pushed. A bypassed frame takes the default action.
@@ -351,18 +351,42 @@ order.
 
 Fullness counts entries pushed earlier in the same cycle and does not count
 entries popped in the same cycle. Only classified frames with a rule move the
-rule's counters.
+rule's counters. The action of every frame is chosen at its release, so a
+default action written while a frame waits in the record FIFO does not reach
+that frame.
 
 The output register holds one beat. In every cycle in which it is empty or its
 beat is taken (``o_axis_tvalid`` and ``i_axis_tready``), it loads the oldest
-records that were in the record FIFO at the start of the cycle, up to four,
-each classified record joined with the head of the result FIFO. Valid slots
-are packed from slot 0 and ``o_axis_tkeep`` marks them.
+records that were in the record FIFO at the start of the cycle, four of them
+or all when fewer are held, each classified record joined with the head of
+the result FIFO. Valid slots are packed from slot 0 and ``o_axis_tkeep``
+marks them. A record released into an empty FIFO while the register is free
+is therefore presented at t + 72, and that holds again once the FIFO has
+drained after a stall.
 
-At 64-byte frames paced at 400GbE (1.79 frames a cycle) the result FIFO
-absorbs a consumer stall of about 35 cycles before frames are demoted, and
-the record FIFO one of about 71 cycles before frames are lost. At four frames
-a cycle the figures are 16 and 32 cycles.
+Nothing can push back on the MAC, so the two FIFOs set how long the consumer
+may stall. The limits below follow from the FIFO sizes for a stall that
+starts with empty FIFOs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Release rate
+     - Stall before demotion
+     - Stall before loss
+   * - 64-byte frames at 400GbE (1.79 frames a cycle)
+     - about 35 cycles
+     - about 576 cycles
+   * - Four frames a cycle
+     - 16 cycles
+     - 258 cycles
+
+Within the loss limit every frame gets exactly one descriptor, in sequence
+order. Frames released while the record FIFO is full are lost as described
+above. After a long stall, demotion goes on until the record backlog has
+drained, because the result FIFO fills again with the results of new frames
+whose records wait behind the backlog. A stall of 576 cycles at 64-byte line
+rate is followed by about 430 cycles of demotion.
 
 Descriptor
 ----------

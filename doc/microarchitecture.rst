@@ -100,8 +100,14 @@ token arrives, while its command is still in flight, and keeps only default
 action and counter tokens. A token that arrives after its position has been
 released is applied in the next cycle. Counter entries leave at t + 72, one
 register after release, and a token entry has rule and length zero. The
-record and result FIFOs are four interleaved banks of flops, so that four
-entries can be pushed and four popped in one cycle.
+result FIFO and the two pending FIFOs (``gec_out_fifo``) are four flop banks
+by position, so that four entries can be pushed and four popped in one
+cycle. Bank b holds positions b, b + 4 and so on, and each of its rows is
+written only from that bank's own write-data bus. The record FIFO is
+``gec_out_rec``, described below. A stream slot joins a classified record
+with a result by comparing the whole 16-bit sequence number in an assertion,
+because the two can be about a thousand sequence numbers apart after a
+stall. The comparison bits have no other load and are removed by synthesis.
 
 ``gec_csr`` drives ``o_cmd`` and ``o_cmd_data`` from the holding register,
 stable from cycle a + 1 until completion, and pulses ``o_tok_req`` in cycle
@@ -112,6 +118,61 @@ have both been seen. Units decode a token from ``o_cmd``, so no second token
 may enter the lanes while an earlier one is still in them. The parser tables,
 criteria and rules report before the token leaves, and the exit condition
 keeps the next command out until it has.
+
+Record FIFO
+-----------
+
+``gec_out_rec`` holds 1,032 records of 114 bits (sequence number, handle,
+length, cause, MAC error, oversize and the action chosen at release). The
+classified bit is not stored, because it equals cause zero. Record position
+p, counted from reset, is in bank p mod 4 of a flop head and of a RAM body.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Size
+     - Row of position p
+   * - Head
+     - 4 banks x 4 rows, flops
+     - (p / 4) mod 4
+   * - Body
+     - 4 ``gec_ram_1r1w`` banks x 256 rows
+     - (p / 4) mod 256
+
+The window is the twelve positions that start at the oldest record held. A
+released record whose position is inside the window is written into the
+head, and any later one into the body. A body position is read in the first
+cycle that starts with it inside the window, at most one read a bank, and
+the registered read data is written into the head in the next cycle. The
+window moves by at most four positions a cycle, so a record read in cycle c
+is in the head from cycle c + 2, before it can be one of the four oldest
+(three cycles of four loads cover the window). The read decision uses only
+registered pointers and counts, so no path runs from ``i_axis_tready`` to a
+RAM address.
+
+The output register loads the four oldest head positions, as it would from a
+FIFO of flops, so a record released into an empty FIFO with a free register
+is presented at t + 72, and so is every record after a stall once the
+backlog has drained. Each head bank has two write sources, the release data
+and the RAM read data, and the two never meet on one row.
+
+A body position is at least eight positions after the oldest record (the
+window less one cycle of pops), and a record is lost when 1,032 are held.
+The body therefore never holds more than 1,024 positions, and a RAM row read
+in a cycle is never written in the same cycle, which would need 1,033
+records. Assertions in ``gec_out_rec`` check both, and that every record the
+register can load is already in the head. Reset clears the pointers, the
+counts and the valid bits of reads in flight, and no read is issued in reset,
+so no record from before reset reaches the head. RAM contents are never read
+before they are written.
+
+In the ASAP7 build each body bank is 2 x 2 ``fakeregfile_128x64`` macros, 16
+in all.
+
+The unit test (``make -C dv/unit/out test``) stalls the consumer for 577
+cycles at 64-byte line rate. Two frames are lost, and demotion ends 425
+cycles after the stall.
 
 Storage
 -------
@@ -153,11 +214,19 @@ Storage
      - ``gec_ram_1r1w``
    * - Pending results
      - gec_out
-     - 32 per lane
+     - 32 x 178 bits per lane
      - flops
-   * - Record FIFO, result FIFO
+   * - Record FIFO body
      - gec_out
-     - 128 and 64 entries
+     - 1,024 x 114 bits
+     - ``gec_ram_1r1w``
+   * - Record FIFO head
+     - gec_out
+     - 16 x 114 bits
+     - flops
+   * - Result FIFO
+     - gec_out
+     - 64 x 114 bits
      - flops
 
 Parser table writes

@@ -17,6 +17,7 @@ rtl/gec_act_table.sv
 rtl/gec_act_cnt.sv
 rtl/gec_act.sv
 rtl/gec_out_fifo.sv
+rtl/gec_out_rec.sv
 rtl/gec_out.sv
 rtl/gec_csr.sv
 rtl/gec_top.sv

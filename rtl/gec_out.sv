@@ -37,7 +37,6 @@ module gec_out
   localparam int PORT_NUM = SEG_NUM;
   localparam int NUM_W = $clog2(PORT_NUM + 1);
   localparam int SLOT_W = $clog2(PORT_NUM);
-  localparam int SEQ_CHECK_W = 8;
   localparam int PEND_COUNT_W = $clog2(PEND_DEPTH + 1);
   localparam int REC_COUNT_W = $clog2(REC_FIFO_DEPTH + 1);
   localparam int RES_COUNT_W = $clog2(RES_FIFO_DEPTH + 1);
@@ -49,7 +48,7 @@ module gec_out
   end
 
   typedef struct packed {
-    logic [SEQ_CHECK_W-1:0]     seq_low;
+    seq_t                       seq;
     logic                       rule_hit;
     rule_idx_t                  rule;
     action_t                    action;
@@ -63,7 +62,6 @@ module gec_out
     seq_t    seq;
     handle_t handle;
     len_t    length;
-    logic    classified;
     cause_e  cause;
     logic    mac_err;
     logic    oversize;
@@ -71,7 +69,7 @@ module gec_out
   } out_rec_t;
 
   typedef struct packed {
-    logic [SEQ_CHECK_W-1:0]     seq_low;
+    seq_t                       seq;
     logic                       rule_hit;
     rule_idx_t                  rule;
     exc_t                       exc;
@@ -187,7 +185,7 @@ module gec_out
   for (genvar lane = 0; lane < LANE_NUM; lane++) begin : g_pend
     always_comb begin
       pend_t entry;
-      entry.seq_low           = i_res[lane].meta.seq[SEQ_CHECK_W-1:0];
+      entry.seq               = i_res[lane].meta.seq;
       entry.rule_hit          = i_res[lane].rule_hit;
       entry.rule              = i_res[lane].rule;
       entry.action            = i_res[lane].action;
@@ -308,7 +306,6 @@ module gec_out
       rec_push_data[i].seq = i_rel_rec[i].seq;
       rec_push_data[i].handle = i_rel_rec[i].handle;
       rec_push_data[i].length = i_rel_rec[i].length;
-      rec_push_data[i].classified = rel_class[i];
       rec_push_data[i].mac_err = i_rel_rec[i].mac_err;
       rec_push_data[i].oversize = i_rel_rec[i].oversize;
       if (rel_class[i]) begin
@@ -330,7 +327,7 @@ module gec_out
     for (int r = 0; r < PORT_NUM; r++) begin
       for (int i = r; i < PORT_NUM; i++) begin
         if (rel_class[i] && rel_res_slot[i] == SLOT_W'(r)) begin
-          res_push_data[r].seq_low   = res_push_data[r].seq_low | rel_pend[i].seq_low;
+          res_push_data[r].seq       = res_push_data[r].seq | rel_pend[i].seq;
           res_push_data[r].rule_hit  = res_push_data[r].rule_hit | rel_pend[i].rule_hit;
           res_push_data[r].rule      = res_push_data[r].rule | rel_pend[i].rule;
           res_push_data[r].exc       = res_push_data[r].exc | rel_pend[i].exc;
@@ -401,8 +398,8 @@ module gec_out
   end
 
   // record and result fifos
-  gec_out_fifo #(
-      .DEPTH   (REC_FIFO_DEPTH),
+  gec_out_rec #(
+      .DEPTH   (REC_RAM_DEPTH),
       .WIDTH   (OUT_REC_W),
       .PORT_NUM(PORT_NUM)
   ) u_rec_fifo (
@@ -441,7 +438,7 @@ module gec_out
       rec_head[j] = out_rec_t'(rec_head_bits[j]);
       res_head[j] = out_res_t'(res_head_bits[j]);
       out_slot_valid[j] = NUM_W'(j) < out_avail;
-      out_cls[j] = out_slot_valid[j] && rec_head[j].classified;
+      out_cls[j] = out_slot_valid[j] && rec_head[j].cause == CAUSE_NONE;
     end
 
     // a classified slot joins the result after those of the slots before it
@@ -458,17 +455,17 @@ module gec_out
       rec = rec_head[j];
       res = res_head[cls_before[SLOT_W-1:0]];
       out_join_avail[j] = RES_COUNT_W'(cls_before) < res_count;
-      out_join_match[j] = res.seq_low == rec.seq[SEQ_CHECK_W-1:0];
+      out_join_match[j] = res.seq == rec.seq;
 
       out_desc[j].handle = rec.handle;
       out_desc[j].seq = rec.seq;
       out_desc[j].length = rec.length;
-      out_desc[j].classified = rec.classified;
+      out_desc[j].classified = out_cls[j];
       out_desc[j].cause = rec.cause;
       out_desc[j].mac_err = rec.mac_err;
       out_desc[j].oversize = rec.oversize;
       out_desc[j].action = rec.action;
-      if (rec.classified) begin
+      if (out_cls[j]) begin
         out_desc[j].rule_hit = res.rule_hit;
         out_desc[j].rule = res.rule_hit ? res.rule : '0;
         out_desc[j].exc = res.exc;
@@ -584,11 +581,11 @@ module gec_out
     a_pend_join :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rel_disp[i] |-> rel_pend_avail[i] &&
-        rel_pend[i].seq_low == i_rel_rec[i].seq[SEQ_CHECK_W-1:0]);
+        rel_pend[i].seq == i_rel_rec[i].seq);
 
     a_stream_join :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      out_load && out_slot_valid[i] && rec_head[i].classified |->
+      out_load && out_cls[i] |->
         out_join_avail[i] && out_join_match[i]);
   end
 
@@ -596,6 +593,12 @@ module gec_out
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (REC_COUNT_W + 1)'(rec_count) + (REC_COUNT_W + 1)'(rec_push_num)
       <= (REC_COUNT_W + 1)'(REC_FIFO_DEPTH));
+
+  // the register takes the oldest records there were at the start of the cycle
+  a_out_load_all :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    out_load |-> rec_pop_num == ((rec_count < REC_COUNT_W'(PORT_NUM)) ?
+      NUM_W'(rec_count) : NUM_W'(PORT_NUM)));
 
   a_res_fifo_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

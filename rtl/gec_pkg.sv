@@ -69,7 +69,9 @@ package gec_pkg;
   // storage sizes
   localparam int REC_DEPTH = SEG_NUM * (LATENCY + 2);
   localparam int PEND_DEPTH = 32;
-  localparam int REC_FIFO_DEPTH = 128;
+  // record fifo, the ram body and the head window past the four being loaded
+  localparam int REC_RAM_DEPTH = 1024;
+  localparam int REC_FIFO_DEPTH = REC_RAM_DEPTH + 2 * SEG_NUM;
   localparam int RES_FIFO_DEPTH = 64;
   localparam int CNT_QUEUE_DEPTH = 32;
   localparam int CNT_PUSH_NUM = SEG_NUM + 1;

@@ -2,7 +2,7 @@
 
 FORMAL_DIR     := dv/formal
 FORMAL_OUT     := build/formal
-FORMAL_PROOFS  := gec_out_fifo gec_csr gec_ing gec_act_cnt
+FORMAL_PROOFS  := gec_out_fifo gec_out_rec gec_csr gec_ing gec_act_cnt
 FORMAL_TIMEOUT := 420
 FORMAL_TWINS   := out csr act ing
 
@@ -12,8 +12,10 @@ FORMAL_VRUN   := +verilator+rand+reset+2 +verilator+seed+1 +seed=1
 
 # unit testbench sources with the bind files of each twin
 FORMAL_TWIN_TOP_out := gec_out_tb
-FORMAL_TWIN_SRC_out := rtl/gec.vlt rtl/gec_pkg.sv rtl/gec_out_fifo.sv rtl/gec_out.sv \
+FORMAL_TWIN_SRC_out := rtl/gec.vlt rtl/gec_pkg.sv rtl/gec_ram_1r1w.sv rtl/gec_out_fifo.sv \
+                       rtl/gec_out_rec.sv rtl/gec_out.sv \
                        $(FORMAL_DIR)/gec_out_fifo_props.sv $(FORMAL_DIR)/gec_out_fifo_bind.sv \
+                       $(FORMAL_DIR)/gec_out_rec_props.sv $(FORMAL_DIR)/gec_out_rec_bind.sv \
                        dv/unit/out/gec_out_tb.sv
 FORMAL_TWIN_TOP_csr := tb_csr
 FORMAL_TWIN_SRC_csr := rtl/gec_pkg.sv rtl/gec_csr.sv \

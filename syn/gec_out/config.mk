@@ -1,2 +1,7 @@
 export DESIGN_NAME = gec_out
+EXTRA_VERILOG_FILES = $(GEC_ROOT)/rtl/gec_ram_1r1w.sv
+export VERILOG_DEFINES = -D GEC_ASAP7_MACROS
+
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk

@@ -1,12 +1,12 @@
 ROOT  := $(abspath ../../..)
 BUILD := $(ROOT)/build/out
-RTL   := $(addprefix $(ROOT)/rtl/,gec_pkg.sv gec_out_fifo.sv gec_out.sv)
+RTL   := $(addprefix $(ROOT)/rtl/,gec_pkg.sv gec_ram_1r1w.sv gec_out_fifo.sv gec_out_rec.sv gec_out.sv)
 SEEDS ?= 1 2 3
 
 VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
           --timescale 1ns/1ps -Wall -Wno-fatal --top-module gec_out_tb
 
-.PHONY: all lint elab test clean
+.PHONY: all lint elab test test-macros clean
 
 all: lint elab test
 
@@ -18,9 +18,10 @@ lint:
 	slang --top gec_out_tb $(RTL) $(CURDIR)/gec_out_tb.sv
 
 elab:
-	mkdir -p $(BUILD)
-	TMPDIR=/tmp yosys -q -l $(BUILD)/elab.log -p "read_slang -DSYNTHESIS $(RTL) --top gec_out; \
-	  hierarchy -top gec_out; proc; check -assert; memory -nomap; select -assert-none t:\$$mem_v2"
+	mkdir -p $(BUILD)/elab
+	printf '%s\n' $(RTL) > $(BUILD)/elab/gec_out.f
+	TMPDIR=/tmp ELAB_TOP=gec_out ELAB_FILELIST=$(BUILD)/elab/gec_out.f ELAB_OUT=$(BUILD)/elab \
+	  yosys -q -l $(BUILD)/elab/yosys.log -c $(ROOT)/syn/elab.tcl
 
 $(BUILD)/Vgec_out_tb: $(RTL) gec_out_tb.sv
 	mkdir -p $(BUILD)
@@ -40,5 +41,20 @@ test: $(BUILD)/Vgec_out_tb
 	done; \
 	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
 
+# the same test on the ASAP7 macro models behind the RAM wrapper
+$(BUILD)/macros/Vgec_out_tb: $(RTL) gec_out_tb.sv $(ROOT)/dv/macros/fakeregfile_128x64.sv
+	mkdir -p $(BUILD)/macros
+	verilator $(VFLAGS) -DGEC_ASAP7_MACROS $(ROOT)/rtl/gec.vlt --Mdir $(BUILD)/macros -o Vgec_out_tb \
+	  $(ROOT)/dv/macros/fakeregfile_128x64.sv $(RTL) $(CURDIR)/gec_out_tb.sv \
+	  > $(BUILD)/macros/build.log 2>&1 || (cat $(BUILD)/macros/build.log; exit 1)
+
+test-macros: $(BUILD)/macros/Vgec_out_tb
+	@if $(BUILD)/macros/Vgec_out_tb +verilator+rand+reset+2 +verilator+seed+1 \
+	     > $(BUILD)/macros/seed1.log 2>&1 && grep -q '^PASS' $(BUILD)/macros/seed1.log; then \
+	  echo "PASS gec_out on the macro models"; \
+	else \
+	  echo "FAIL gec_out on the macro models ($(BUILD)/macros/seed1.log)"; exit 1; \
+	fi
+
 clean:
-	rm -rf $(BUILD)/Vgec_out_tb $(BUILD)/*.cpp $(BUILD)/*.h $(BUILD)/*.mk $(BUILD)/*.o
+	rm -rf $(BUILD)/Vgec_out_tb $(BUILD)/*.cpp $(BUILD)/*.h $(BUILD)/*.mk $(BUILD)/*.o $(BUILD)/macros

@@ -87,6 +87,7 @@ module gec_out_tb;
   cmd_t                        cmd_sched       [int];
   action_t                     cmd_data_sched  [int];
   frame_t                      frames          [int];
+  int                          rel_of          [int];
   int                          lane_next       [LANE_NUM];
 
   // expectations
@@ -108,6 +109,19 @@ module gec_out_tb;
   logic      [AXIS_DATA_W-1:0] tdata_prev;
   logic      [AXIS_KEEP_W-1:0] tkeep_prev;
   logic                        rst_prev;
+
+  // planned tokens, in release order
+  int                          plan_tok_b      [       $];
+  int                          plan_tok_kind   [       $];
+  action_t                     plan_tok_value  [       $];
+  int                          next_seq;
+  int                          last_demoted;
+  int                          lane_turn;
+
+  // store coverage: pushes and pops of one cycle, fill level and push
+  localparam int FILL_COVER = 18;
+  bit seen_push_pop [int];
+  bit seen_fill_push[int];
 
   initial begin
     clk = 1'b0;
@@ -138,6 +152,7 @@ module gec_out_tb;
     f.rec.lane = (disp != 0) && (lane != 0);
     f.rec.cause = (disp != 0) ? CAUSE_NONE : cause;
     rel_sched[rel].push_back(f.rec);
+    rel_of[seq] = rel;
     f.res = '0;
     if (disp != 0) begin
       f.res.meta.valid = 1'b1;
@@ -316,6 +331,18 @@ module gec_out_tb;
       end
     end
 
+  // store traffic, sampled like a register
+  initial
+    forever begin
+      @(posedge clk);
+      if (rst_n === 1'b1) begin
+        seen_push_pop[int'(u_dut.rec_push_num)*8+int'(u_dut.rec_pop_num)] = 1'b1;
+        if (int'(u_dut.rec_count) < FILL_COVER) begin
+          seen_fill_push[int'(u_dut.rec_count)*8+int'(u_dut.rec_push_num)] = 1'b1;
+        end
+      end
+    end
+
   // checks on the values of each cycle
   initial
     forever begin
@@ -411,6 +438,7 @@ module gec_out_tb;
         ev_seen.classified += int'(ev.classified);
         ev_seen.no_rule += int'(ev.no_rule);
         ev_seen.demoted += int'(ev.demoted);
+        if (ev.demoted != '0) last_demoted = cyc;
         ev_seen.lost += int'(ev.lost);
         ev_seen.exc_overrun += int'(ev.exc_overrun);
         ev_seen.exc_trunc += int'(ev.exc_trunc);
@@ -439,6 +467,12 @@ module gec_out_tb;
     res_sched.delete();
     stall_sched.delete();
     frames.delete();
+    rel_of.delete();
+    plan_tok_b.delete();
+    plan_tok_kind.delete();
+    plan_tok_value.delete();
+    next_seq  = 0;
+    lane_turn = 0;
     exp_desc_q.delete();
     exp_at_q.delete();
     for (int lane = 0; lane < LANE_NUM; lane++) begin
@@ -631,7 +665,7 @@ module gec_out_tb;
     add_frame(0, r, 1, 0, 1, 0);
     for (int seq = 1; seq < 4; seq++) add_frame(seq, r + 1, 1, seq % 2, 1, seq);
     last = 3;
-    for (int group = 1; group < 35; group++) begin
+    for (int group = 1; group < (REC_FIFO_DEPTH + 12) / 4; group++) begin
       rel = r + 1 + 2 * group;
       for (int k = 0; k < 4; k++) begin
         last = 4 * group + k;
@@ -640,20 +674,23 @@ module gec_out_tb;
     end
     stall(r, rel + 5);
 
-    // result fifo takes frames 1 to 64, record fifo frames 1 to 128
+    // the result fifo takes the first frames after frame 0, the record fifo
+    // the demoted ones after them, and the rest is lost
     expect_classified(0, own_action(0), rel + 6);
-    for (int seq = 1; seq <= 64; seq++) expect_classified(seq, own_action(seq));
-    for (int seq = 65; seq <= 128; seq++) expect_unclassified(seq, CAUSE_DEMOTED, DEFAULT_A);
-    for (int seq = 129; seq <= last; seq++) expect_lost(seq);
-    for (int seq = 0; seq <= 64; seq++) expect_count(seq % 2, seq);
+    for (int seq = 1; seq <= RES_FIFO_DEPTH; seq++) expect_classified(seq, own_action(seq));
+    for (int seq = RES_FIFO_DEPTH + 1; seq <= REC_FIFO_DEPTH; seq++) begin
+      expect_unclassified(seq, CAUSE_DEMOTED, DEFAULT_A);
+    end
+    for (int seq = REC_FIFO_DEPTH + 1; seq <= last; seq++) expect_lost(seq);
+    for (int seq = 0; seq <= RES_FIFO_DEPTH; seq++) expect_count(seq % 2, seq);
 
     // recovery after the queues drain
     for (int seq = last + 1; seq < last + 9; seq++) begin
-      add_frame(seq, rel + 50 + (seq - last - 1) / 4, 1, seq % 2, 1, 7);
-      expect_classified(seq, own_action(seq), rel + 50 + (seq - last - 1) / 4 + OUT_DELAY);
-      expect_count(seq % 2, seq, rel + 50 + (seq - last - 1) / 4);
+      add_frame(seq, rel + 300 + (seq - last - 1) / 4, 1, seq % 2, 1, 7);
+      expect_classified(seq, own_action(seq), rel + 300 + (seq - last - 1) / 4 + OUT_DELAY);
+      expect_count(seq % 2, seq, rel + 300 + (seq - last - 1) / 4);
     end
-    finish("demote_and_lose", 800);
+    finish("demote_and_lose", rel - cyc + 400);
   endtask
 
   task automatic counter_tokens();
@@ -760,168 +797,433 @@ module gec_out_tb;
     finish("reset_in_traffic");
   endtask
 
-  // random releases, stalls and tokens; the outcome of every frame comes
-  // from replaying the queue rules of the specification over the schedule
-  task automatic random_traffic(int seed, int total);
+
+  // planned scenarios: the outcome and the presentation cycle of every frame
+  // come from replaying the queue rules of the specification over the
+  // release and ready schedule
+  function automatic void add_planned_frame(int c, int disp);
+    int kind;
+    kind = int'($urandom_range(0, 19));
+    if (disp == 0) begin
+      add_frame(next_seq, c, 0, .cause((kind % 2 == 0) ? CAUSE_QFULL : CAUSE_AGE));
+    end else begin
+      add_frame(next_seq, c, 1, lane_turn, int'(kind > 3), int'($urandom_range(0, 255)),
+                int'(kind != 5), .exc(exc_t'((kind == 6) ? 4'b0001 << (next_seq % 4) : 4'b0000)),
+                .layer_cnt(int'($urandom_range(0, 10))));
+      lane_turn = 1 - lane_turn;
+    end
+    next_seq++;
+  endfunction
+
+  // n releases in cycle c, at most two of them dispatched as the two lanes allow
+  function automatic void release_group(int c, int n);
+    int disp;
+    disp = 0;
+    for (int k = 0; k < n; k++) begin
+      int take;
+      take = int'(disp < 2 && $urandom_range(0, 9) != 0);
+      add_planned_frame(c, take);
+      disp += take;
+    end
+  endfunction
+
+  // 64-byte frames at line rate, 25 frames every 14 cycles
+  function automatic int line_rate(int c, int r);
+    return ((c - r + 1) * 25) / 14 - ((c - r) * 25) / 14;
+  endfunction
+
+  // a token whose place is frame b arrives in a cycle free of lane results
+  // before b is released
+  function automatic int token_slot(int b, int lead = 6);
+    int at;
+    at = rel_of[b] - lead;
+    while (res_sched.exists(key(at, 0)) || res_sched.exists(key(at, 1))) at--;
+    if (at <= cyc + 1) $fatal(1, "test bug: no cycle for the token of frame %0d", b);
+    return at;
+  endfunction
+
+  function automatic void add_planned_token(int b, int kind, action_t value, int at);
+    if (kind == 0) set_cmd(at - 1, TBL_DEFAULT, OP_WRITE, value);
+    else if (kind == 1) set_cmd(at - 1, TBL_DEFAULT, OP_READ);
+    else set_cmd(at - 1, TBL_COUNTER, OP_READ_CLEAR, '0, int'($urandom_range(0, 255)));
+    add_token(at, b);
+    plan_tok_b.push_back(b);
+    plan_tok_kind.push_back(kind);
+    plan_tok_value.push_back(value);
+  endfunction
+
+  function automatic void plan(int from, int to, bit drained = 1'b1);
+    int      fifo_q    [$];
+    bit      fifo_cls  [$];
+    int      beat      [$];
+    int      res_fill;
+    bit      out_valid;
+    action_t dflt;
+    res_fill  = 0;
+    out_valid = 1'b0;
+    dflt      = '0;
+    for (int k = from; k <= to; k++) begin
+      int rec_start;
+      int res_start;
+      int pushed;
+      int res_pushed;
+      bit ready;
+      ready = !stall_sched.exists(k);
+      rec_start = fifo_q.size();
+      res_start = res_fill;
+
+      // the register beat is taken, and the register loads the oldest
+      // records there were at the start of the cycle
+      if (out_valid && ready) begin
+        foreach (beat[i]) exp_at_q[beat[i]] = k;
+      end
+      if (!out_valid || ready) begin
+        int n;
+        n = (rec_start < DESC_SLOTS) ? rec_start : DESC_SLOTS;
+        out_valid = n > 0;
+        beat.delete();
+        for (int j = 0; j < n; j++) begin
+          beat.push_back(fifo_q.pop_front());
+          if (fifo_cls.pop_front()) res_fill--;
+        end
+      end
+
+      // releases in sequence order
+      pushed = 0;
+      res_pushed = 0;
+      if (rel_sched.exists(k)) begin
+        foreach (rel_sched[k][i]) begin
+          int     seq;
+          frame_t f;
+          seq = int'(rel_sched[k][i].seq);
+          f   = frames[seq];
+          if (plan_tok_b.size() != 0 && plan_tok_b[0] == seq) begin
+            if (plan_tok_kind[0] == 0) begin
+              dflt = plan_tok_value[0];
+              expect_done(dflt);
+            end else if (plan_tok_kind[0] == 1) begin
+              expect_done(dflt);
+            end else begin
+              expect_count_token();
+            end
+            void'(plan_tok_b.pop_front());
+            void'(plan_tok_kind.pop_front());
+            void'(plan_tok_value.pop_front());
+          end
+          if (rec_start + pushed >= REC_FIFO_DEPTH) begin
+            expect_lost(seq);
+          end else begin
+            bit cls;
+            cls = f.rec.dispatched && res_start + res_pushed < RES_FIFO_DEPTH;
+            if (cls) begin
+              expect_classified(seq, (f.res.rule_hit && f.res.action_valid) ? f.res.action : dflt);
+              if (f.res.rule_hit) expect_count(int'(f.rec.lane), seq, k);
+              res_pushed++;
+            end else begin
+              expect_unclassified(seq, f.rec.dispatched ? CAUSE_DEMOTED : f.rec.cause, dflt);
+            end
+            fifo_q.push_back(exp_at_q.size() - 1);
+            fifo_cls.push_back(cls);
+            pushed++;
+          end
+        end
+      end
+      res_fill += res_pushed;
+    end
+    if (plan_tok_b.size() != 0) $fatal(1, "test bug: token after the last frame");
+    if (drained && (fifo_q.size() != 0 || out_valid)) begin
+      $fatal(1, "test bug: plan ends before the store drains");
+    end
+  endfunction
+
+  // presentation cycle of the frames released from cycle from up to cycle to,
+  // as the plan gives it, against t + 72
+  function automatic void expect_on_time(int from, int to, string text);
+    int checked;
+    checked = 0;
+    foreach (exp_desc_q[i]) begin
+      int rel;
+      rel = rel_of[int'(exp_desc_q[i].seq)];
+      if (rel >= from && rel <= to) begin
+        checked++;
+        if (exp_at_q[i] != rel + OUT_DELAY) begin
+          fail($sformatf(
+               "%s: seq %0d released in %0d is planned for cycle %0d",
+               text,
+               exp_desc_q[i].seq,
+               rel,
+               exp_at_q[i]
+               ));
+        end
+      end
+    end
+    if (checked == 0) fail($sformatf("%s: no frame in cycles %0d to %0d", text, from, to));
+  endfunction
+
+  // every fill level of the store meets a push of one to four records, in a
+  // stall whose last cycle pushes and whose first ready cycle releases again
+  task automatic handover_levels();
     int r;
     int c;
-    int seq;
+    int fills[$];
+    reset_dut();
+    res_lead = 20;
+    r = cyc + 30;
+    c = r;
+    for (int fill = 0; fill < FILL_COVER; fill++) fills.push_back(fill);
+    for (int fill = REC_FIFO_DEPTH - 4; fill <= REC_FIFO_DEPTH; fill++) fills.push_back(fill);
+    foreach (fills[f]) begin
+      for (int n = 1; n <= SEG_NUM; n++) begin
+        int push_at;
+        if (fills[f] > FILL_COVER && n < SEG_NUM) continue;
+
+        // four frames fill the register, the store then fills behind it
+        release_group(c, 4);
+        for (int left = fills[f], at = c + 1; left > 0; left -= 4, at++) begin
+          release_group(at, (left < 4) ? left : 4);
+        end
+        push_at = c + 1 + (fills[f] + 3) / 4;
+        if (push_at < c + 2) push_at = c + 2;
+        stall(c + 2, push_at);
+        release_group(push_at, n);
+        for (int at = push_at + 1; at < push_at + 9; at++) release_group(at, 2);
+        c = push_at + 30 + fills[f] / 2;
+      end
+    end
+    plan(r, c + 20);
+    finish("handover_levels", c - cyc + 100);
+    res_lead = RES_LEAD;
+  endtask
+
+  // short and long stalls at 64-byte line rate, then t + 72 again
+  task automatic line_rate_stall();
+    int r;
+    int c;
+    int short_at;
+    int long_at;
+    int long_end;
+    reset_dut();
+    res_lead = 20;
+    r = cyc + 30;
+    c = r;
+    short_at = -1;
+    long_at = -1;
+    while (next_seq < 2000) begin
+      if (short_at < 0 && next_seq >= 200) begin
+        short_at = c;
+        stall(c, c + 3);
+      end
+      if (long_at < 0 && next_seq >= 600) begin
+        long_at = c;
+        stall(c, c + 299);
+      end
+      release_group(c, line_rate(c, r));
+      c++;
+    end
+    long_end = long_at + 300;
+    plan(r, c + 400);
+    expect_on_time(short_at + 4 + 10, long_at - 3, "after the short stall");
+    expect_on_time(long_end + 300, c, "after the long stall");
+    finish("line_rate_stall", c - cyc + 400);
+    res_lead = RES_LEAD;
+  endtask
+
+  // the longest stall without loss at 64-byte line rate, and how long
+  // demotion goes on after it
+  task automatic stall_recovery();
+    int r;
+    int c;
+    int stall_at;
+    int stall_end;
+    reset_dut();
+    res_lead = 20;
+    r = cyc + 30;
+    c = r;
+    stall_at = r + 60;
+    stall_end = stall_at + (REC_FIFO_DEPTH * 14) / 25;
+    stall(stall_at, stall_end - 1);
+    while (c < stall_end + 1000) begin
+      release_group(c, line_rate(c, r));
+      c++;
+    end
+    plan(r, c + 400);
+    expect_on_time(c - 200, c, "after the stall");
+    last_demoted = 0;
+    finish("stall_recovery", c - cyc + 400);
+    $display("  stall of %0d cycles: %0d frames lost, demotion ends %0d cycles after it",
+             stall_end - stall_at, ev_seen.lost, last_demoted - stall_end);
+    res_lead = RES_LEAD;
+  endtask
+
+  // four releases a cycle into a full stall, one beat taken, then the stall
+  // goes on: the frames lost are those that find the store full
+  task automatic loss_sequence();
+    int r;
+    int one;
+    reset_dut();
+    res_lead = 20;
+    r = cyc + 30;
+    one = r + 2 + (REC_FIFO_DEPTH + 3) / 4 + 8;
+    stall(r + 2, one - 1);
+    stall(one + 1, one + 20);
+    for (int c = r; c < one + 40; c++) release_group(c, 4);
+    plan(r, one + 40 + REC_FIFO_DEPTH / 4 + 20);
+    finish("loss_sequence", one - cyc + 40 + REC_FIFO_DEPTH / 4 + 100);
+    res_lead = RES_LEAD;
+  endtask
+
+  // reset while the store drains a full ram body with the consumer ready:
+  // nothing from before reset is presented
+  task automatic reset_mid_drain();
+    for (int delay = 0; delay < 4; delay++) begin
+      int r;
+      reset_dut();
+      res_lead = 20;
+      r = cyc + 30;
+      for (int c = r; c < r + 100; c++) release_group(c, 4);
+      stall(r + 2, r + 100);
+      plan(r, r + 100 + delay, 1'b0);
+      wait_cycle(r + 101 + delay);
+      res_lead = RES_LEAD;
+      reset_dut(2);
+
+      r = cyc + 1;
+      add_frame(0, r, 0);
+      add_frame(1, r + 1, 1, 0, 1, 3);
+      expect_unclassified(0, CAUSE_QFULL, '0, r + OUT_DELAY);
+      expect_classified(1, own_action(1), r + 1 + OUT_DELAY);
+      expect_count(0, 1, r + 1);
+      finish($sformatf("reset_mid_drain %0d", delay));
+    end
+  endtask
+
+  // default writes and a counter read-and-clear complete while a stall holds
+  // hundreds of records, and held frames keep the default of their release
+  task automatic tokens_long_stall();
+    int r;
+    int c;
+    int prev;
+    int places[5] = '{200, 330, 420, 500, 640};
+    int kinds[5] = '{0, 2, 0, 1, 0};
+    action_t values[5] = '{DEFAULT_A, '0, DEFAULT_B, '0, DEFAULT_C};
+    reset_dut();
+    res_lead = 20;
+    r = cyc + 30;
+    c = r;
+    stall(r + 40, r + 439);
+    while (next_seq < 1200) begin
+      release_group(c, line_rate(c, r));
+      c++;
+    end
+
+    // one command in flight, so each token comes after the one before it
+    prev = -1;
+    foreach (places[i]) begin
+      int b;
+      int at;
+      b  = places[i];
+      at = token_slot(b);
+      while (prev >= 0 && at <= rel_of[prev] + 2) begin
+        b += 4;
+        at = token_slot(b);
+      end
+      add_planned_token(b, kinds[i], values[i], at);
+      prev = b;
+    end
+    plan(r, c + 400);
+    finish("tokens_long_stall", c - cyc + 400);
+    res_lead = RES_LEAD;
+  endtask
+
+  // random releases, stalls and tokens; long stalls reach the loss bound
+  task automatic random_traffic(int seed, int total, bit long_stalls);
+    int r;
+    int c;
     int ready_run;
     int tok_next;
-    int lane_turn;
-    int last_rel;
     int pend_b;
     int tokens;
-    action_t dflt;
-    bit ready[int];
-    int rel_cycle[int];
-    int tok_b[$];
-    int tok_kind[$];
-    action_t tok_value[$];
-    int fifo_q[$];
-    bit fifo_cls[$];
-    int res_fill;
-    bit out_valid;
+    int last_rel;
 
     reset_dut();
     void'($urandom(seed));
     res_lead = 20;
     r = cyc + 30;
-    seq = 0;
     c = r;
     ready_run = 0;
-    lane_turn = 0;
-    tok_next = 150;
 
-    // releases at 1.8 frames a cycle on average, consumer stalls of up to 80 cycles
-    while (seq < total) begin
+    // releases at 1.8 frames a cycle on average
+    while (next_seq < total) begin
       int n;
       n = int'($urandom_range(0, 9));
       n = (n < 1) ? 0 : (n < 3) ? 1 : (n < 7) ? 2 : (n < 9) ? 3 : 4;
-      for (int k = 0; k < n && seq < total; k++) begin
-        int kind;
-        kind = int'($urandom_range(0, 19));
-        if (kind == 0) begin
-          add_frame(seq, c, 0, .cause(CAUSE_QFULL));
-        end else if (kind == 1) begin
-          add_frame(seq, c, 0, .cause(CAUSE_AGE));
-        end else begin
-          add_frame(seq, c, 1, lane_turn, int'(kind > 4), int'($urandom_range(0, 255)),
-                    int'(kind != 5), .exc(exc_t'(kind == 6 ? 4'b0001 << (seq % 4) : 4'b0000)),
-                    .layer_cnt(int'($urandom_range(0, 10))));
-          lane_turn = 1 - lane_turn;
-        end
-        rel_cycle[seq] = c;
-        seq++;
+      for (int k = 0; k < n && next_seq < total; k++) begin
+        add_planned_frame(c, int'($urandom_range(0, 9) != 0));
       end
       if (ready_run == 0) begin
         ready_run = int'($urandom_range(1, 60));
-        if ($urandom_range(0, 3) == 0) ready_run = -int'($urandom_range(1, 80));
+        if ($urandom_range(0, 3) == 0) begin
+          ready_run = -int'($urandom_range(1, 80));
+          if (long_stalls && $urandom_range(0, 3) == 0) ready_run = -int'($urandom_range(200, 700));
+        end
       end
-      ready[c] = ready_run > 0;
+      if (ready_run < 0) stall(c, c);
       if (ready_run > 0) ready_run--;
       else ready_run++;
       c++;
     end
     last_rel = c;
-    for (int k = r; k < last_rel + 400; k++) begin
-      if (!ready.exists(k)) ready[k] = 1'b1;
-      if (!ready[k]) stall_sched[k] = 1'b1;
-    end
 
     // tokens, one in flight, each arriving before its place is released
-    pend_b = -1;
-    tokens = 0;
+    pend_b   = -1;
+    tokens   = 0;
+    tok_next = 150;
     while (tok_next < total - 10) begin
-      int at;
       int b;
+      int at;
       int kind;
-      action_t value;
       b  = tok_next;
-      at = rel_cycle[b] - 6 - int'($urandom_range(0, 10));
-      while (res_sched.exists(key(at, 0)) || res_sched.exists(key(at, 1))) at--;
-      if (pend_b >= 0 && at <= rel_cycle[pend_b] + 2) begin
+      at = token_slot(b, 6 + int'($urandom_range(0, 10)));
+      if (pend_b >= 0 && at <= rel_of[pend_b] + 2) begin
         tok_next += 20;
         continue;
       end
-      kind  = int'($urandom_range(0, 2));
-      value = action_t'({$urandom(), $urandom()});
-      if (kind == 0) set_cmd(at - 1, TBL_DEFAULT, OP_WRITE, value);
-      else if (kind == 1) set_cmd(at - 1, TBL_DEFAULT, OP_READ);
-      else set_cmd(at - 1, TBL_COUNTER, OP_READ_CLEAR, '0, int'($urandom_range(0, 255)));
-      add_token(at, b);
-      tok_b.push_back(b);
-      tok_kind.push_back(kind);
-      tok_value.push_back(value);
+      kind = int'($urandom_range(0, 2));
+      add_planned_token(b, kind, action_t'({$urandom(), $urandom()}), at);
       pend_b = b;
       tokens++;
       tok_next += 40 + int'($urandom_range(0, 200));
     end
 
-    // replay of the record fifo, the result fifo and the output register
-    res_fill = 0;
-    out_valid = 1'b0;
-    dflt = '0;
-    seq = 0;
-    for (int k = r; k < last_rel + 400; k++) begin
-      int rec_start;
-      int res_start;
-      int pushed;
-      int res_pushed;
-      rec_start = fifo_q.size();
-      res_start = res_fill;
-      if (!out_valid || ready[k]) begin
-        int n;
-        n = (rec_start < DESC_SLOTS) ? rec_start : DESC_SLOTS;
-        out_valid = n > 0;
-        for (int j = 0; j < n; j++) begin
-          void'(fifo_q.pop_front());
-          if (fifo_cls.pop_front()) res_fill--;
-        end
-      end
-      pushed = 0;
-      res_pushed = 0;
-      while (seq < total && rel_cycle[seq] == k) begin
-        frame_t f;
-        f = frames[seq];
-        if (tok_b.size() != 0 && tok_b[0] == seq) begin
-          if (tok_kind[0] == 0) begin
-            dflt = tok_value[0];
-            expect_done(dflt);
-          end else if (tok_kind[0] == 1) begin
-            expect_done(dflt);
-          end else begin
-            expect_count_token();
-          end
-          void'(tok_b.pop_front());
-          void'(tok_kind.pop_front());
-          void'(tok_value.pop_front());
-        end
-        if (rec_start + pushed >= REC_FIFO_DEPTH) begin
-          expect_lost(seq);
-        end else begin
-          bit cls;
-          cls = f.rec.dispatched && res_start + res_pushed < RES_FIFO_DEPTH;
-          if (cls) begin
-            expect_classified(seq, (f.res.rule_hit && f.res.action_valid) ? f.res.action : dflt);
-            if (f.res.rule_hit) expect_count(int'(f.rec.lane), seq);
-            res_pushed++;
-          end else begin
-            expect_unclassified(seq, f.rec.dispatched ? CAUSE_DEMOTED : f.rec.cause, dflt);
-          end
-          fifo_q.push_back(seq);
-          fifo_cls.push_back(cls);
-          pushed++;
-        end
-        seq++;
-      end
-      res_fill += res_pushed;
-    end
-    if (tok_b.size() != 0) $fatal(1, "test bug: token after the last frame");
+    plan(r, last_rel + 1200);
     $display("  seed %0d: %0d frames, %0d classified, %0d demoted, %0d lost, %0d tokens", seed,
              total, ev_exp.classified, ev_exp.demoted, ev_exp.lost, tokens);
-    finish($sformatf("random_traffic seed %0d", seed), last_rel - cyc + 800);
+    finish($sformatf("random_traffic seed %0d", seed), last_rel - cyc + 1200);
     res_lead = RES_LEAD;
+  endtask
+
+  // every pair of push and pop numbers, and every low fill level with a push
+  task automatic store_cover();
+    int missing;
+    missing = 0;
+    for (int push = 0; push <= SEG_NUM; push++) begin
+      for (int pop = 0; pop <= SEG_NUM; pop++) begin
+        if (!seen_push_pop.exists(push * 8 + pop)) begin
+          missing++;
+          $display("  not seen: push %0d with pop %0d", push, pop);
+        end
+      end
+    end
+    for (int fill = 0; fill < FILL_COVER; fill++) begin
+      for (int push = 1; push <= SEG_NUM; push++) begin
+        if (!seen_fill_push.exists(fill * 8 + push)) begin
+          missing++;
+          $display("  not seen: push %0d at fill level %0d", push, fill);
+        end
+      end
+    end
+    if (missing != 0) fail($sformatf("%0d store cover points missed", missing));
+    $display("%-28s %s", "store_cover", (missing == 0) ? "checked" : "FAILED");
   endtask
 
   initial begin
@@ -939,6 +1241,8 @@ module gec_out_tb;
     ev_seen = '{default: 0};
     ev_exp = '{default: 0};
     lane_next = '{default: 0};
+    next_seq = 0;
+    lane_turn = 0;
     rst_until = 4;
     wait_cycle(5);
 
@@ -948,8 +1252,16 @@ module gec_out_tb;
     demote_and_lose();
     counter_tokens();
     reset_in_traffic();
-    random_traffic(1, 3000);
-    random_traffic(2, 3000);
+    handover_levels();
+    line_rate_stall();
+    loss_sequence();
+    stall_recovery();
+    reset_mid_drain();
+    tokens_long_stall();
+    random_traffic(1, 3000, 1'b0);
+    random_traffic(2, 3000, 1'b0);
+    random_traffic(3, 6000, 1'b1);
+    store_cover();
 
     if (errors == 0) $display("PASS gec_out unit test, %0d beats", beats);
     else $display("FAIL gec_out unit test, %0d errors", errors);
