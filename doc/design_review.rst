@@ -5,7 +5,9 @@ The plan was reviewed before design work by reviewers who had no part in it
 and who received only the requirements and the plan. Each finding below is a
 concrete case that the unfixed plan gets wrong. The fix is part of the
 specification, and the last column names the test or run that would fail on
-the unfixed design. A second review of the plan added DR11 to DR15.
+the unfixed design. A second review of the plan added DR11 to DR15. A review
+of the move of the output record FIFO into RAM, made before its RTL, added
+DR16 to DR21.
 
 .. list-table::
    :header-rows: 1
@@ -61,8 +63,9 @@ the unfixed design. A second review of the plan added DR11 to DR15.
      - Three cycles per stage: shifter and microcode read, extraction with
        scale multiply and TCAM compare, priority select with bias and cursor
        add.
-     - ``make synth`` at full size, not yet run for the parse lanes and the
-       rules, which do not fit this machine flat (README, Known issues)
+     - ``make synth-gec_parse`` at full size (two ten-stage lanes with
+       ``gec_ptb``, hierarchical), worst setup slack at the slow corner in
+       the README
    * - DR7
      - With two valid bitmaps for three stores, a hit in lane 0 marked a
        counter valid that lane 1's bank had never written.
@@ -123,3 +126,58 @@ the unfixed design. A second review of the plan added DR11 to DR15.
      - Each criterion has a valid bit, cleared by reset and part of the
        match, and an invalid criterion reads as zero.
      - ``crit_unwritten`` top-level test
+   * - DR16
+     - A record was placed in the flop head only while the RAM body was
+       empty. After a four-cycle stall at line rate one record spilled into
+       the body, every later release followed it there, and every later
+       descriptor came out at t + 74.
+     - high
+     - Records are placed by position. A release within twelve positions of
+       the oldest record goes into the head, and a body record is read in
+       the cycle its position enters that window, so it is in the head
+       before it is among the four oldest.
+     - ``stall_short`` top-level test, ``line_rate_stall`` and
+       ``handover_levels`` in ``dv/unit/out``, load assertion in
+       ``gec_out_rec``
+   * - DR17
+     - A RAM read rule that ignored the pops of the same cycle drained at
+       8/3 records a cycle and, after a full stall with one beat taken,
+       lost the frames of the wrong cycle.
+     - medium
+     - RAM reads follow the window of DR16. Loss is decided on the count
+       held at the start of the cycle, as the specification words it.
+     - ``stall_beat`` top-level test, ``loss_sequence`` in ``dv/unit/out``
+   * - DR18
+     - A consumer stall longer than the record store loses frames, which
+       then get no descriptor, and no finite store avoids this because
+       nothing can push back on the MAC.
+     - medium
+     - The specification states the stall within which every frame gets one
+       descriptor (about 576 cycles at 64-byte line rate, 258 at four
+       frames a cycle) and counts the loss beyond it.
+     - ``stall_edge`` and ``stall_loss`` top-level tests,
+       ``stall_recovery`` in ``dv/unit/out``
+   * - DR19
+     - A reset during a drain left RAM reads in flight, which would write
+       stale records into the emptied head.
+     - low
+     - The read-in-flight bits are reset, and no read is issued in reset.
+     - ``reset_drain`` top-level test, ``reset_mid_drain`` in
+       ``dv/unit/out``
+   * - DR20
+     - The documents still described a 128-entry record FIFO in flops and
+       did not say that no RAM row is read and written in one cycle.
+     - low
+     - The output section, the unit contract and the storage table give the
+       new store, and each bank asserts that no row is read and written in
+       one cycle.
+     - Bank assertions in ``gec_out_rec``, run by every test of
+       ``gec_out``
+   * - DR21
+     - With 1,032 records held, neighbouring classified frames can be about
+       1,000 sequence numbers apart, so a join check on 8 sequence bits
+       could miss a slipped result pointer.
+     - low
+     - The join check compares the whole 16-bit sequence number.
+     - Join assertion in ``gec_out``, ``backpressure`` and ``stall_beat``
+       top-level tests

@@ -187,11 +187,11 @@ Storage
    * - Header queue
      - gec_ing
      - 32 x 256 bytes
-     - flops
+     - flops, four banks by entry index, the capture-end fields in eight
    * - Frame records
      - gec_ing
      - 296 x 46 bits
-     - flops
+     - flops, eight banks by record index
    * - Jump TCAM, microcode
      - gec_ptb
      - 128 x 55, 64 x 119 bits
