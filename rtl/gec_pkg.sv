@@ -126,22 +126,22 @@ package gec_pkg;
   } action_t;
 
   typedef struct packed {
-    logic [39:0]                       rsvd_hi;
-    layer_off_t [STAGE_MAX-1:0]        layer_off;
-    logic [2:0]                        rsvd_lo;
-    logic                              lane;
-    logic [LAYER_CNT_W-1:0]            layer_cnt;
-    action_t                           action;
-    exc_t                              exc;
-    logic                              oversize;
-    logic                              mac_err;
-    cause_e                            cause;
-    rule_idx_t                         rule;
-    logic                              rule_hit;
-    logic                              classified;
-    len_t                              length;
-    seq_t                              seq;
-    handle_t                           handle;
+    logic [39:0]                rsvd_hi;
+    layer_off_t [STAGE_MAX-1:0] layer_off;
+    logic [2:0]                 rsvd_lo;
+    logic                       lane;
+    logic [LAYER_CNT_W-1:0]     layer_cnt;
+    action_t                    action;
+    exc_t                       exc;
+    logic                       oversize;
+    logic                       mac_err;
+    cause_e                     cause;
+    rule_idx_t                  rule;
+    logic                       rule_hit;
+    logic                       classified;
+    len_t                       length;
+    seq_t                       seq;
+    handle_t                    handle;
   } desc_t;
 
   // parser program
@@ -153,19 +153,19 @@ package gec_pkg;
   } field_t;
 
   typedef struct packed {
-    logic                        valid;
-    logic [STATE_W-1:0]          state;
-    logic                        last;
-    logic [VIEW_OFF_W-1:0]       key_off_hi;
-    logic [7:0]                  key_mask_hi;
-    logic [VIEW_OFF_W-1:0]       key_off_lo;
-    logic [7:0]                  key_mask_lo;
-    logic [VIEW_OFF_W-1:0]       len_off;
-    logic [7:0]                  len_mask;
-    logic [2:0]                  len_shift;
-    logic [3:0]                  len_scale;
-    logic [7:0]                  len_bias;
-    field_t [FIELD_NUM-1:0]      fields;
+    logic                   valid;
+    logic [STATE_W-1:0]     state;
+    logic                   last;
+    logic [VIEW_OFF_W-1:0]  key_off_hi;
+    logic [7:0]             key_mask_hi;
+    logic [VIEW_OFF_W-1:0]  key_off_lo;
+    logic [7:0]             key_mask_lo;
+    logic [VIEW_OFF_W-1:0]  len_off;
+    logic [7:0]             len_mask;
+    logic [2:0]             len_shift;
+    logic [3:0]             len_scale;
+    logic [7:0]             len_bias;
+    field_t [FIELD_NUM-1:0] fields;
   } ucode_t;
 
   typedef struct packed {
