@@ -14,6 +14,8 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram_256x64.lib \
 ifeq ($(GEC_PNR),1)
 export DIE_AREA = 0 0 200 200
 export CORE_AREA = 10 10 190 190
+# clock insertion delay of the last layout run of this unit, after CTS
+export GEC_CLOCK_INSERTION = 450
 export MACRO_PLACEMENT_TCL := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))/macro_place.tcl
 endif
 
