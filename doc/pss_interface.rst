@@ -166,8 +166,11 @@ with the lowest index.
 Closing a frame
 ---------------
 
-A frame is closed for scanning in the first bus cycle in which one of these
-occurs, in this order of precedence within the cycle:
+A frame is closed for scanning by the first of these events. Events are
+taken in bus order, and a time-out counts at the start of its cycle, ahead
+of every segment of that cycle. An oversize close in one segment and an SOP
+in a later segment of the same cycle therefore give an oversize result, and
+the SOP then counts as a bus-rule error as described below.
 
 .. list-table::
    :header-rows: 1
