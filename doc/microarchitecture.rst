@@ -170,6 +170,21 @@ before they are written.
 In the ASAP7 build each body bank is 2 x 2 ``fakeregfile_128x64`` macros, 16
 in all.
 
+The push, pop and bank counts are parameters (``PUSH_NUM``, ``POP_NUM`` and
+``BANK_NUM``), four each in the classifier. The window is three cycles of
+pops (3 x ``POP_NUM`` positions), and the capacity is the RAM depth plus the
+window less one cycle of pops. The head has the fewest rows, a power of two,
+that give each bank a row for every window position it can hold. A push and
+a pop may each be at most ``BANK_NUM`` wide, so that the positions of one
+cycle fall in different banks. The payload signature scanner builds the
+store with five pushes, four pops and eight banks.
+
+Each pointer and its per-bank rows sit in a ``gec_out_ptr`` instance, three
+in the record store (write, read and fetch) and two in ``gec_out_fifo``. It
+registers the pointer and rows chosen by a one-hot step among candidates
+that are ready early in the cycle, because the push and pop numbers arrive
+late. Its assertions check every row against the pointer.
+
 The unit test (``make -C dv/unit/out test``) stalls the consumer for 577
 cycles at 64-byte line rate. Two frames are lost, and demotion ends 425
 cycles after the stall.

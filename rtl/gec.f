@@ -1,6 +1,7 @@
 rtl/gec_pkg.sv
 rtl/gec_ram_sp.sv
 rtl/gec_ram_1r1w.sv
+rtl/gec_out_ptr.sv
 rtl/gec_ing_hq.sv
 rtl/gec_ing_rec.sv
 rtl/gec_ing.sv

@@ -401,7 +401,9 @@ module gec_out
   gec_out_rec #(
       .DEPTH   (REC_RAM_DEPTH),
       .WIDTH   (OUT_REC_W),
-      .PORT_NUM(PORT_NUM)
+      .PUSH_NUM(PORT_NUM),
+      .POP_NUM (PORT_NUM),
+      .BANK_NUM(PORT_NUM)
   ) u_rec_fifo (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),

@@ -27,9 +27,9 @@ module gec_out_fifo #(
   // entry at position p sits in bank p mod PORT_NUM, row p / PORT_NUM
   logic [PORT_NUM-1:0][ROW_NUM-1:0][WIDTH-1:0] mem_r;
   logic [   PTR_W-1:0]                         wr_ptr_r;
-  logic [   PTR_W-1:0]                         wr_ptr_nxt;
   logic [   PTR_W-1:0]                         rd_ptr_r;
-  logic [   PTR_W-1:0]                         rd_ptr_nxt;
+  logic [  PORT_NUM:0][  PTR_W-1:0]            wr_next;
+  logic [  PORT_NUM:0][  PTR_W-1:0]            rd_next;
   logic [ COUNT_W-1:0]                         count_r;
   logic [ COUNT_W-1:0]                         count_nxt;
   logic [PORT_NUM-1:0]                         room_r;
@@ -39,16 +39,9 @@ module gec_out_fifo #(
 
   logic [PORT_NUM-1:0]                         bank_we;
   logic [PORT_NUM-1:0][  ROW_W-1:0]            bank_wrow_r;
-  logic [PORT_NUM-1:0][  ROW_W-1:0]            bank_wrow_nxt;
   logic [PORT_NUM-1:0][  WIDTH-1:0]            bank_wdata;
   logic [PORT_NUM-1:0][  ROW_W-1:0]            bank_rrow_r;
-  logic [PORT_NUM-1:0][  ROW_W-1:0]            bank_rrow_nxt;
   logic [PORT_NUM-1:0][  WIDTH-1:0]            bank_rdata;
-
-  // row of bank b for the window that starts at position ptr
-  function automatic logic [ROW_W-1:0] row_of(logic [PTR_W-1:0] ptr, logic [BANK_W-1:0] bank);
-    return ptr[PTR_W-1:BANK_W] + ROW_W'(bank < ptr[BANK_W-1:0]);
-  endfunction
 
   // bank write steering
   always_comb begin
@@ -78,32 +71,47 @@ module gec_out_fifo #(
     end
   end
 
-  // pointers, rows and count as and-or selects among constant offsets of
-  // the old values, because the push and pop numbers arrive late in the cycle
+  // pointers and rows
   always_comb begin
     for (int n = 0; n <= PORT_NUM; n++) begin
       push_hot[n] = int'(i_push_num) == n;
       pop_hot[n]  = int'(i_pop_num) == n;
+      wr_next[n]  = wr_ptr_r + PTR_W'(n);
+      rd_next[n]  = rd_ptr_r + PTR_W'(n);
     end
+  end
 
-    wr_ptr_nxt = '0;
-    rd_ptr_nxt = '0;
-    bank_wrow_nxt = '0;
-    bank_rrow_nxt = '0;
-    for (int n = 0; n <= PORT_NUM; n++) begin
-      logic [PTR_W-1:0] wr_next;
-      logic [PTR_W-1:0] rd_next;
-      wr_next = wr_ptr_r + PTR_W'(n);
-      rd_next = rd_ptr_r + PTR_W'(n);
-      wr_ptr_nxt = wr_ptr_nxt | ({PTR_W{push_hot[n]}} & wr_next);
-      rd_ptr_nxt = rd_ptr_nxt | ({PTR_W{pop_hot[n]}} & rd_next);
-      for (int b = 0; b < PORT_NUM; b++) begin
-        bank_wrow_nxt[b] = bank_wrow_nxt[b] | ({ROW_W{push_hot[n]}} & row_of(wr_next, BANK_W'(b)));
-        bank_rrow_nxt[b] = bank_rrow_nxt[b] | ({ROW_W{pop_hot[n]}} & row_of(rd_next, BANK_W'(b)));
-      end
-    end
+  gec_out_ptr #(
+      .PTR_W   (PTR_W),
+      .BANK_NUM(PORT_NUM),
+      .ROW_W   (ROW_W),
+      .STEP_NUM(PORT_NUM)
+  ) u_wr_ptr (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_hot  (push_hot),
+      .i_next (wr_next),
+      .o_ptr  (wr_ptr_r),
+      .o_row  (bank_wrow_r)
+  );
 
-    // room for k + 1 more entries, from constant compares on the old count
+  gec_out_ptr #(
+      .PTR_W   (PTR_W),
+      .BANK_NUM(PORT_NUM),
+      .ROW_W   (ROW_W),
+      .STEP_NUM(PORT_NUM)
+  ) u_rd_ptr (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_hot  (pop_hot),
+      .i_next (rd_next),
+      .o_ptr  (rd_ptr_r),
+      .o_row  (bank_rrow_r)
+  );
+
+  // count and room as and-or selects among constant compares on the old
+  // count, because the push and pop numbers arrive late in the cycle
+  always_comb begin
     count_nxt = '0;
     room_nxt  = '0;
     for (int push = 0; push <= PORT_NUM; push++) begin
@@ -120,19 +128,11 @@ module gec_out_fifo #(
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wr_ptr_r <= '0;
-      rd_ptr_r <= '0;
-      bank_wrow_r <= '0;
-      bank_rrow_r <= '0;
       count_r <= '0;
-      room_r <= '1;
+      room_r  <= '1;
     end else begin
-      wr_ptr_r <= wr_ptr_nxt;
-      rd_ptr_r <= rd_ptr_nxt;
-      bank_wrow_r <= bank_wrow_nxt;
-      bank_rrow_r <= bank_rrow_nxt;
       count_r <= count_nxt;
-      room_r <= room_nxt;
+      room_r  <= room_nxt;
     end
   end
 
@@ -153,18 +153,6 @@ module gec_out_fifo #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (COUNT_W + 1)'(count_r) + (COUNT_W + 1)'(i_push_num) - (COUNT_W + 1)'(i_pop_num)
       <= (COUNT_W + 1)'(DEPTH));
-
-  for (genvar b = 0; b < PORT_NUM; b++) begin : g_row_check
-    a_write_row :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_wrow_r[b] == row_of(
-        wr_ptr_r, BANK_W'(b)
-    ));
-
-    a_read_row :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_rrow_r[b] == row_of(
-        rd_ptr_r, BANK_W'(b)
-    ));
-  end
 
   for (genvar k = 0; k < PORT_NUM; k++) begin : g_room_check
     a_room :

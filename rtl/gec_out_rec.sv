@@ -1,91 +1,96 @@
 module gec_out_rec #(
     parameter int DEPTH = 1024,
     parameter int WIDTH = 114,
-    parameter int PORT_NUM = 4,
-    localparam int NUM_W = $clog2(PORT_NUM + 1),
-    localparam int WINDOW = 3 * PORT_NUM,
-    localparam int CAPACITY = DEPTH + WINDOW - PORT_NUM,
+    parameter int PUSH_NUM = 4,
+    parameter int POP_NUM = 4,
+    parameter int BANK_NUM = 4,
+    localparam int PUSH_W = $clog2(PUSH_NUM + 1),
+    localparam int POP_W = $clog2(POP_NUM + 1),
+    localparam int WINDOW = 3 * POP_NUM,
+    localparam int CAPACITY = DEPTH + WINDOW - POP_NUM,
     localparam int COUNT_W = $clog2(CAPACITY + 1)
 ) (
     input  logic                           i_clk,
     input  logic                           i_rst_n,
-    input  logic [   NUM_W-1:0]            i_push_num,
-    input  logic [PORT_NUM-1:0][WIDTH-1:0] i_push_data,
-    input  logic [   NUM_W-1:0]            i_pop_num,
-    output logic [PORT_NUM-1:0][WIDTH-1:0] o_head,
+    input  logic [  PUSH_W-1:0]            i_push_num,
+    input  logic [PUSH_NUM-1:0][WIDTH-1:0] i_push_data,
+    input  logic [   POP_W-1:0]            i_pop_num,
+    output logic [ POP_NUM-1:0][WIDTH-1:0] o_head,
     output logic [ COUNT_W-1:0]            o_count,
-    output logic [PORT_NUM-1:0]            o_room
+    output logic [PUSH_NUM-1:0]            o_room
 );
 
-  localparam int BANK_W = $clog2(PORT_NUM);
-  localparam int ROW_NUM = DEPTH / PORT_NUM;
+  localparam int BANK_W = $clog2(BANK_NUM);
+  localparam int ROW_NUM = DEPTH / BANK_NUM;
   localparam int ROW_W = $clog2(ROW_NUM);
   localparam int PTR_W = $clog2(DEPTH);
-  localparam int HEAD_ROWS = 4;
-  localparam int HEAD_ROW_W = 2;
+  localparam int HEAD_SPAN = (WINDOW + BANK_NUM - 1) / BANK_NUM;
+  localparam int HEAD_ROW_W = (HEAD_SPAN > 2) ? $clog2(HEAD_SPAN) : 1;
+  localparam int HEAD_ROWS = 1 << HEAD_ROW_W;
   localparam int FETCH_W = $clog2(WINDOW + 1);
 
-  if (PORT_NUM < 2 || (1 << BANK_W) != PORT_NUM || (1 << PTR_W) != DEPTH ||
+  if (BANK_NUM < 2 || (1 << BANK_W) != BANK_NUM || (1 << PTR_W) != DEPTH ||
+      PUSH_NUM < 1 || PUSH_NUM > BANK_NUM || POP_NUM < 1 || POP_NUM > BANK_NUM ||
       ROW_NUM < HEAD_ROWS) begin : g_bad_size
-    $error("gec_out_rec needs power-of-two DEPTH and PORT_NUM with DEPTH >= 4 * PORT_NUM");
+    $error("gec_out_rec needs power-of-two DEPTH and BANK_NUM, up to BANK_NUM pushes and pops");
   end
 
-  // position p sits in bank p mod PORT_NUM, at ram row p / PORT_NUM and at
-  // head row (p / PORT_NUM) mod 4. The WINDOW positions from the oldest are
-  // in the head or on their way to it, and later positions are in the ram.
-  logic [PORT_NUM-1:0][ HEAD_ROWS-1:0][WIDTH-1:0] head_r;
+  // position p sits in bank p mod BANK_NUM, at ram row p / BANK_NUM and at
+  // head row (p / BANK_NUM) mod HEAD_ROWS. The WINDOW positions from the
+  // oldest are in the head or on their way to it, and later positions are in
+  // the ram.
+  logic [BANK_NUM-1:0][ HEAD_ROWS-1:0][WIDTH-1:0] head_r;
 
   logic [   PTR_W-1:0]                            wr_ptr_r;
-  logic [   PTR_W-1:0]                            wr_ptr_nxt;
   logic [   PTR_W-1:0]                            rd_ptr_r;
-  logic [   PTR_W-1:0]                            rd_ptr_nxt;
   logic [   PTR_W-1:0]                            fetch_ptr_r;
-  logic [   PTR_W-1:0]                            fetch_ptr_nxt;
+  logic [  PUSH_NUM:0][     PTR_W-1:0]            wr_next;
+  logic [   POP_NUM:0][     PTR_W-1:0]            rd_next;
+  logic [  PUSH_NUM:0][     PTR_W-1:0]            fetch_next;
   logic [ COUNT_W-1:0]                            count_r;
   logic [ COUNT_W-1:0]                            count_nxt;
   logic [ FETCH_W-1:0]                            fetch_r;
   logic [ FETCH_W-1:0]                            fetch_nxt;
-  logic [PORT_NUM-1:0]                            room_r;
-  logic [PORT_NUM-1:0]                            room_nxt;
-  logic [PORT_NUM-1:0]                            near_r;
-  logic [PORT_NUM-1:0]                            near_nxt;
-  logic [  PORT_NUM:0]                            push_hot;
-  logic [  PORT_NUM:0]                            pop_hot;
+  logic [PUSH_NUM-1:0]                            room_r;
+  logic [PUSH_NUM-1:0]                            room_nxt;
+  logic [PUSH_NUM-1:0]                            near_r;
+  logic [PUSH_NUM-1:0]                            near_nxt;
+  logic [  PUSH_NUM:0]                            push_hot;
+  logic [   POP_NUM:0]                            pop_hot;
 
   // per bank rows of the write, read and fetch windows
-  logic [PORT_NUM-1:0][     ROW_W-1:0]            wr_row_r;
-  logic [PORT_NUM-1:0][     ROW_W-1:0]            wr_row_nxt;
-  logic [PORT_NUM-1:0][HEAD_ROW_W-1:0]            rd_row_r;
-  logic [PORT_NUM-1:0][HEAD_ROW_W-1:0]            rd_row_nxt;
-  logic [PORT_NUM-1:0][     ROW_W-1:0]            fetch_row_r;
-  logic [PORT_NUM-1:0][     ROW_W-1:0]            fetch_row_nxt;
+  logic [BANK_NUM-1:0][     ROW_W-1:0]            wr_row_r;
+  logic [BANK_NUM-1:0][HEAD_ROW_W-1:0]            rd_row_r;
+  logic [BANK_NUM-1:0][     ROW_W-1:0]            fetch_row_r;
 
   // bank traffic
-  logic [PORT_NUM-1:0]                            head_we;
-  logic [PORT_NUM-1:0]                            ram_we;
-  logic [PORT_NUM-1:0][     WIDTH-1:0]            bank_wdata;
+  logic [BANK_NUM-1:0]                            head_we;
+  logic [BANK_NUM-1:0]                            ram_we;
+  logic [BANK_NUM-1:0][     WIDTH-1:0]            bank_wdata;
   logic [   FETCH_W:0]                            fetch_num;
-  logic [PORT_NUM-1:0]                            ram_re;
-  logic [PORT_NUM-1:0][     WIDTH-1:0]            ram_rdata;
-  logic [PORT_NUM-1:0]                            flight_r;
-  logic [PORT_NUM-1:0][HEAD_ROW_W-1:0]            flight_row_r;
-  logic [PORT_NUM-1:0][     WIDTH-1:0]            bank_rdata;
-
-  // row of bank b for the window that starts at position ptr
-  function automatic logic [ROW_W-1:0] row_of(logic [PTR_W-1:0] ptr, logic [BANK_W-1:0] bank);
-    return ptr[PTR_W-1:BANK_W] + ROW_W'(bank < ptr[BANK_W-1:0]);
-  endfunction
+  logic [BANK_NUM-1:0]                            ram_re;
+  logic [BANK_NUM-1:0][     WIDTH-1:0]            ram_rdata;
+  logic [BANK_NUM-1:0]                            flight_r;
+  logic [BANK_NUM-1:0][HEAD_ROW_W-1:0]            flight_row_r;
+  logic [BANK_NUM-1:0][     WIDTH-1:0]            bank_rdata;
 
   // releases to the head inside the window, to the ram beyond it
   always_comb begin
-    for (int b = 0; b < PORT_NUM; b++) begin
+    for (int b = 0; b < BANK_NUM; b++) begin
       logic [BANK_W-1:0] port;
-      logic              take;
       port = BANK_W'(b) - wr_ptr_r[BANK_W-1:0];
-      take = NUM_W'(port) < i_push_num;
-      head_we[b] = take && near_r[port];
-      ram_we[b] = take && !near_r[port];
-      bank_wdata[b] = i_push_data[port];
+      head_we[b] = 1'b0;
+      ram_we[b] = 1'b0;
+      bank_wdata[b] = '0;
+      for (int p = 0; p < PUSH_NUM; p++) begin
+        if (port == BANK_W'(p) && PUSH_W'(p) < i_push_num) begin
+          head_we[b] = near_r[p];
+          ram_we[b]  = !near_r[p];
+        end
+        if (port == BANK_W'(p)) begin
+          bank_wdata[b] = i_push_data[p];
+        end
+      end
     end
   end
 
@@ -94,14 +99,14 @@ module gec_out_rec #(
     logic [FETCH_W:0] limit;
     limit = (count_r < COUNT_W'(WINDOW)) ? (FETCH_W + 1)'(count_r) : (FETCH_W + 1)'(WINDOW);
     fetch_num = limit - (FETCH_W + 1)'(fetch_r);
-    for (int b = 0; b < PORT_NUM; b++) begin
+    for (int b = 0; b < BANK_NUM; b++) begin
       logic [BANK_W-1:0] port;
       port = BANK_W'(b) - fetch_ptr_r[BANK_W-1:0];
-      ram_re[b] = i_rst_n && (FETCH_W + 1)'(port) < fetch_num;
+      ram_re[b] = i_rst_n && int'(port) < int'(fetch_num);
     end
   end
 
-  for (genvar b = 0; b < PORT_NUM; b++) begin : g_bank
+  for (genvar b = 0; b < BANK_NUM; b++) begin : g_bank
     gec_ram_1r1w #(
         .DEPTH(ROW_NUM),
         .WIDTH(WIDTH)
@@ -118,7 +123,7 @@ module gec_out_rec #(
 
   // head rows, written by a release or by ram data that arrives
   always_ff @(posedge i_clk) begin
-    for (int b = 0; b < PORT_NUM; b++) begin
+    for (int b = 0; b < BANK_NUM; b++) begin
       for (int row = 0; row < HEAD_ROWS; row++) begin
         if (head_we[b] && wr_row_r[b][HEAD_ROW_W-1:0] == HEAD_ROW_W'(row)) begin
           head_r[b][row] <= bank_wdata[b];
@@ -131,63 +136,87 @@ module gec_out_rec #(
 
   // oldest records, in order
   always_comb begin
-    for (int b = 0; b < PORT_NUM; b++) begin
+    for (int b = 0; b < BANK_NUM; b++) begin
       bank_rdata[b] = head_r[b][rd_row_r[b]];
     end
-    for (int k = 0; k < PORT_NUM; k++) begin
+    for (int k = 0; k < POP_NUM; k++) begin
       o_head[k] = bank_rdata[rd_ptr_r[BANK_W-1:0]+BANK_W'(k)];
     end
   end
 
-  // pointers, rows and counts as and-or selects among constant offsets of
-  // the old values, because the push and pop numbers arrive late in the cycle
+  // pointer candidates, the fetch pointer stopping at the window end
   always_comb begin
-    for (int n = 0; n <= PORT_NUM; n++) begin
+    for (int n = 0; n <= PUSH_NUM; n++) begin
       push_hot[n] = int'(i_push_num) == n;
-      pop_hot[n]  = int'(i_pop_num) == n;
+      wr_next[n] = wr_ptr_r + PTR_W'(n);
+      fetch_next[n] = (int'(count_r) + n >= WINDOW) ? rd_ptr_r + PTR_W'(WINDOW) : wr_next[n];
     end
-
-    wr_ptr_nxt = '0;
-    rd_ptr_nxt = '0;
-    fetch_ptr_nxt = '0;
-    wr_row_nxt = '0;
-    rd_row_nxt = '0;
-    fetch_row_nxt = '0;
-    for (int n = 0; n <= PORT_NUM; n++) begin
-      logic [PTR_W-1:0] wr_next;
-      logic [PTR_W-1:0] rd_next;
-      logic [PTR_W-1:0] fetch_next;
-      wr_next = wr_ptr_r + PTR_W'(n);
-      rd_next = rd_ptr_r + PTR_W'(n);
-      // the window end, or the write position when that comes first
-      fetch_next = (int'(count_r) + n >= WINDOW) ? rd_ptr_r + PTR_W'(WINDOW) : wr_next;
-      wr_ptr_nxt = wr_ptr_nxt | ({PTR_W{push_hot[n]}} & wr_next);
-      rd_ptr_nxt = rd_ptr_nxt | ({PTR_W{pop_hot[n]}} & rd_next);
-      fetch_ptr_nxt = fetch_ptr_nxt | ({PTR_W{push_hot[n]}} & fetch_next);
-      for (int b = 0; b < PORT_NUM; b++) begin
-        wr_row_nxt[b] = wr_row_nxt[b] | ({ROW_W{push_hot[n]}} & row_of(wr_next, BANK_W'(b)));
-        rd_row_nxt[b] = rd_row_nxt[b] |
-            ({HEAD_ROW_W{pop_hot[n]}} & HEAD_ROW_W'(row_of(rd_next, BANK_W'(b))));
-        fetch_row_nxt[b] = fetch_row_nxt[b] |
-            ({ROW_W{push_hot[n]}} & row_of(fetch_next, BANK_W'(b)));
-      end
+    for (int n = 0; n <= POP_NUM; n++) begin
+      pop_hot[n] = int'(i_pop_num) == n;
+      rd_next[n] = rd_ptr_r + PTR_W'(n);
     end
+  end
 
-    // room for k + 1 more records, and whether record k of a push is near
-    // enough to the oldest to go to the head
+  gec_out_ptr #(
+      .PTR_W   (PTR_W),
+      .BANK_NUM(BANK_NUM),
+      .ROW_W   (ROW_W),
+      .STEP_NUM(PUSH_NUM)
+  ) u_wr_ptr (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_hot  (push_hot),
+      .i_next (wr_next),
+      .o_ptr  (wr_ptr_r),
+      .o_row  (wr_row_r)
+  );
+
+  gec_out_ptr #(
+      .PTR_W   (PTR_W),
+      .BANK_NUM(BANK_NUM),
+      .ROW_W   (HEAD_ROW_W),
+      .STEP_NUM(POP_NUM)
+  ) u_rd_ptr (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_hot  (pop_hot),
+      .i_next (rd_next),
+      .o_ptr  (rd_ptr_r),
+      .o_row  (rd_row_r)
+  );
+
+  gec_out_ptr #(
+      .PTR_W   (PTR_W),
+      .BANK_NUM(BANK_NUM),
+      .ROW_W   (ROW_W),
+      .STEP_NUM(PUSH_NUM)
+  ) u_fetch_ptr (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_hot  (push_hot),
+      .i_next (fetch_next),
+      .o_ptr  (fetch_ptr_r),
+      .o_row  (fetch_row_r)
+  );
+
+  // Counts as and-or selects among constant compares on the old count,
+  // because the push and pop numbers arrive late in the cycle. Room for k + 1
+  // more records, and whether record k of a push is near enough to the
+  // oldest to go to the head.
+  always_comb begin
     count_nxt = '0;
     fetch_nxt = '0;
     room_nxt  = '0;
     near_nxt  = '0;
-    for (int push = 0; push <= PORT_NUM; push++) begin
-      for (int pop = 0; pop <= PORT_NUM; pop++) begin
+    for (int push = 0; push <= PUSH_NUM; push++) begin
+      for (int pop = 0; pop <= POP_NUM; pop++) begin
         logic hit;
         int   held;
         hit = push_hot[push] && pop_hot[pop];
         held = (int'(count_r) + push < WINDOW) ? int'(count_r) + push : WINDOW;
         count_nxt = count_nxt | ({COUNT_W{hit}} & COUNT_W'(int'(count_r) + push - pop));
         fetch_nxt = fetch_nxt | ({FETCH_W{hit}} & FETCH_W'(held - pop));
-        for (int k = 0; k < PORT_NUM; k++) begin
+        for (int k = 0; k < PUSH_NUM; k++) begin
           room_nxt[k] = room_nxt[k] | (hit && int'(count_r) <= CAPACITY - 1 - k - push + pop);
           near_nxt[k] = near_nxt[k] | (hit && int'(count_r) < WINDOW - k - push + pop);
         end
@@ -197,12 +226,6 @@ module gec_out_rec #(
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wr_ptr_r     <= '0;
-      rd_ptr_r     <= '0;
-      fetch_ptr_r  <= '0;
-      wr_row_r     <= '0;
-      rd_row_r     <= '0;
-      fetch_row_r  <= '0;
       count_r      <= '0;
       fetch_r      <= '0;
       room_r       <= '1;
@@ -210,18 +233,12 @@ module gec_out_rec #(
       flight_r     <= '0;
       flight_row_r <= '0;
     end else begin
-      wr_ptr_r    <= wr_ptr_nxt;
-      rd_ptr_r    <= rd_ptr_nxt;
-      fetch_ptr_r <= fetch_ptr_nxt;
-      wr_row_r    <= wr_row_nxt;
-      rd_row_r    <= rd_row_nxt;
-      fetch_row_r <= fetch_row_nxt;
-      count_r     <= count_nxt;
-      fetch_r     <= fetch_nxt;
-      room_r      <= room_nxt;
-      near_r      <= near_nxt;
-      flight_r    <= ram_re;
-      for (int b = 0; b < PORT_NUM; b++) begin
+      count_r  <= count_nxt;
+      fetch_r  <= fetch_nxt;
+      room_r   <= room_nxt;
+      near_r   <= near_nxt;
+      flight_r <= ram_re;
+      for (int b = 0; b < BANK_NUM; b++) begin
         flight_row_r[b] <= fetch_row_r[b][HEAD_ROW_W-1:0];
       end
     end
@@ -232,23 +249,23 @@ module gec_out_rec #(
 
 `ifndef SYNTHESIS
   // head occupancy, kept for the checks only
-  logic [PORT_NUM-1:0][HEAD_ROWS-1:0] present_r;
-  logic [PORT_NUM-1:0][HEAD_ROWS-1:0] present_nxt;
-  logic [PORT_NUM-1:0][HEAD_ROWS-1:0] present_set;
-  logic [PORT_NUM-1:0][HEAD_ROWS-1:0] present_clear;
-  logic [PORT_NUM-1:0]                oldest_present;
+  logic [BANK_NUM-1:0][HEAD_ROWS-1:0] present_r;
+  logic [BANK_NUM-1:0][HEAD_ROWS-1:0] present_nxt;
+  logic [BANK_NUM-1:0][HEAD_ROWS-1:0] present_set;
+  logic [BANK_NUM-1:0][HEAD_ROWS-1:0] present_clear;
+  logic [ POP_NUM-1:0]                oldest_present;
 
   always_comb begin
     present_set   = '0;
     present_clear = '0;
-    for (int b = 0; b < PORT_NUM; b++) begin
+    for (int b = 0; b < BANK_NUM; b++) begin
       if (head_we[b]) present_set[b][wr_row_r[b][HEAD_ROW_W-1:0]] = 1'b1;
       if (flight_r[b]) present_set[b][flight_row_r[b]] = 1'b1;
     end
-    for (int k = 0; k < PORT_NUM; k++) begin
+    for (int k = 0; k < POP_NUM; k++) begin
       logic [BANK_W-1:0] bank;
       bank = rd_ptr_r[BANK_W-1:0] + BANK_W'(k);
-      if (NUM_W'(k) < i_pop_num) present_clear[bank][rd_row_r[bank]] = 1'b1;
+      if (POP_W'(k) < i_pop_num) present_clear[bank][rd_row_r[bank]] = 1'b1;
       oldest_present[k] = present_r[bank][rd_row_r[bank]];
     end
     present_nxt = (present_r & ~present_clear) | present_set;
@@ -263,10 +280,10 @@ module gec_out_rec #(
   end
 
   a_push_ports :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push_num <= NUM_W'(PORT_NUM));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push_num <= PUSH_W'(PUSH_NUM));
 
   a_pop_ports :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop_num <= NUM_W'(PORT_NUM));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop_num <= POP_W'(POP_NUM));
 
   a_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) COUNT_W'(i_pop_num) <= count_r);
@@ -283,31 +300,16 @@ module gec_out_rec #(
   a_fetch_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     PTR_W'(fetch_r) == fetch_ptr_r - rd_ptr_r && COUNT_W'(fetch_r) <= count_r &&
-      fetch_num <= (FETCH_W + 1)'(PORT_NUM));
+      fetch_num <= (FETCH_W + 1)'(POP_NUM));
 
   // every record that can be loaded is in the head flops
-  for (genvar k = 0; k < PORT_NUM; k++) begin : g_oldest_check
+  for (genvar k = 0; k < POP_NUM; k++) begin : g_oldest_check
     a_oldest_present :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       COUNT_W'(k) < count_r |-> oldest_present[k]);
   end
 
-  for (genvar b = 0; b < PORT_NUM; b++) begin : g_bank_check
-    a_write_row :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_row_r[b] == row_of(
-        wr_ptr_r, BANK_W'(b)
-    ));
-
-    a_read_row :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_row_r[b] == HEAD_ROW_W'(row_of(
-        rd_ptr_r, BANK_W'(b)
-    )));
-
-    a_fetch_row :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_row_r[b] == row_of(
-        fetch_ptr_r, BANK_W'(b)
-    ));
-
+  for (genvar b = 0; b < BANK_NUM; b++) begin : g_bank_check
     // a head row is never written twice in one cycle or while it holds a record
     a_head_one_writer :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -323,7 +325,7 @@ module gec_out_rec #(
       ram_re[b] && ram_we[b] |-> fetch_row_r[b] != wr_row_r[b]);
   end
 
-  for (genvar k = 0; k < PORT_NUM; k++) begin : g_room_check
+  for (genvar k = 0; k < PUSH_NUM; k++) begin : g_room_check
     a_room :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       room_r[k] == (int'(count_r) <= CAPACITY - 1 - k));

@@ -1,5 +1,6 @@
 rtl/gec_pss_pkg.sv
 rtl/gec_ram_1r1w.sv
+rtl/gec_out_ptr.sv
 rtl/gec_out_rec.sv
 rtl/gec_pss_ing.sv
 rtl/gec_pss_tbl.sv

@@ -12,7 +12,7 @@ FORMAL_VRUN   := +verilator+rand+reset+2 +verilator+seed+1 +seed=1
 
 # unit testbench sources with the bind files of each twin
 FORMAL_TWIN_TOP_out := gec_out_tb
-FORMAL_TWIN_SRC_out := rtl/gec.vlt rtl/gec_pkg.sv rtl/gec_ram_1r1w.sv rtl/gec_out_fifo.sv \
+FORMAL_TWIN_SRC_out := rtl/gec.vlt rtl/gec_pkg.sv rtl/gec_ram_1r1w.sv rtl/gec_out_ptr.sv rtl/gec_out_fifo.sv \
                        rtl/gec_out_rec.sv rtl/gec_out.sv \
                        $(FORMAL_DIR)/gec_out_fifo_props.sv $(FORMAL_DIR)/gec_out_fifo_bind.sv \
                        $(FORMAL_DIR)/gec_out_rec_props.sv $(FORMAL_DIR)/gec_out_rec_bind.sv \

@@ -1,7 +1,9 @@
 bind gec_out_rec gec_out_rec_props #(
     .DEPTH   (DEPTH),
     .WIDTH   (WIDTH),
-    .PORT_NUM(PORT_NUM)
+    .PUSH_NUM(PUSH_NUM),
+    .POP_NUM (POP_NUM),
+    .BANK_NUM(BANK_NUM)
 ) u_props (
     .i_clk      (i_clk),
     .i_rst_n    (i_rst_n),

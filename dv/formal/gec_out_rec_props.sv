@@ -1,27 +1,31 @@
 module gec_out_rec_props #(
     parameter int DEPTH = 1024,
     parameter int WIDTH = 8,
-    parameter int PORT_NUM = 4,
-    localparam int NUM_W = $clog2(PORT_NUM + 1),
-    localparam int WINDOW = 3 * PORT_NUM,
-    localparam int CAPACITY = DEPTH + WINDOW - PORT_NUM,
+    parameter int PUSH_NUM = 4,
+    parameter int POP_NUM = 4,
+    parameter int BANK_NUM = 4,
+    localparam int PUSH_W = $clog2(PUSH_NUM + 1),
+    localparam int POP_W = $clog2(POP_NUM + 1),
+    localparam int WINDOW = 3 * POP_NUM,
+    localparam int CAPACITY = DEPTH + WINDOW - POP_NUM,
     localparam int COUNT_W = $clog2(CAPACITY + 1)
 ) (
     input logic                           i_clk,
     input logic                           i_rst_n,
-    input logic [   NUM_W-1:0]            i_push_num,
-    input logic [PORT_NUM-1:0][WIDTH-1:0] i_push_data,
-    input logic [   NUM_W-1:0]            i_pop_num,
-    input logic [PORT_NUM-1:0][WIDTH-1:0] o_head,
+    input logic [  PUSH_W-1:0]            i_push_num,
+    input logic [PUSH_NUM-1:0][WIDTH-1:0] i_push_data,
+    input logic [   POP_W-1:0]            i_pop_num,
+    input logic [ POP_NUM-1:0][WIDTH-1:0] o_head,
     input logic [ COUNT_W-1:0]            o_count,
-    input logic [PORT_NUM-1:0]            o_room,
+    input logic [PUSH_NUM-1:0]            o_room,
 
     // tracked record choice, used by the proof only
     input logic                        i_pick,
-    input logic [$clog2(PORT_NUM)-1:0] i_pick_port
+    input logic [$clog2(PUSH_NUM)-1:0] i_pick_port
 );
 
-  localparam int PORT_W = $clog2(PORT_NUM);
+  localparam int PORT_W = $clog2(PUSH_NUM);
+  localparam int HEAD_W = $clog2(POP_NUM);
   localparam int WIDE_W = COUNT_W + 2;
 
   // tracked record choice, free in the proof and drawn at random in simulation
@@ -41,7 +45,7 @@ module gec_out_rec_props #(
   logic                room_ok;
   logic                push_rule;
   logic                pop_rule;
-  logic [PORT_NUM-1:0] room_model;
+  logic [PUSH_NUM-1:0] room_model;
 
 `ifdef FORMAL
   assign pick      = i_pick;
@@ -61,7 +65,7 @@ module gec_out_rec_props #(
 `endif
 
   assign model_count_nxt = model_count_r + WIDE_W'(i_push_num) - WIDE_W'(i_pop_num);
-  assign tag_take = !tag_live_r && pick && (NUM_W'(pick_port) < i_push_num);
+  assign tag_take = !tag_live_r && pick && (PUSH_W'(pick_port) < i_push_num);
   assign tag_leave = tag_live_r && (WIDE_W'(i_pop_num) > tag_ahead_r);
 
   always_ff @(posedge i_clk) begin
@@ -90,15 +94,15 @@ module gec_out_rec_props #(
 
   // expected views of the store
   always_comb begin
-    for (int k = 0; k < PORT_NUM; k++) begin
+    for (int k = 0; k < PUSH_NUM; k++) begin
       room_model[k] = model_count_r + WIDE_W'(k + 1) <= WIDE_W'(CAPACITY);
     end
-    tag_visible = tag_live_r && tag_ahead_r < WIDE_W'(PORT_NUM);
-    head_ok = o_head[tag_ahead_r[PORT_W-1:0]] == tag_data_r;
+    tag_visible = tag_live_r && tag_ahead_r < WIDE_W'(POP_NUM);
+    head_ok = o_head[tag_ahead_r[HEAD_W-1:0]] == tag_data_r;
     room_ok = o_room == room_model;
-    push_rule = i_push_num <= NUM_W'(PORT_NUM)
-        && (i_push_num == '0 || o_room[PORT_W'(i_push_num - NUM_W'(1))]);
-    pop_rule = i_pop_num <= NUM_W'(PORT_NUM) && COUNT_W'(i_pop_num) <= o_count;
+    push_rule = i_push_num <= PUSH_W'(PUSH_NUM)
+        && (i_push_num == '0 || o_room[PORT_W'(i_push_num - PUSH_W'(1))]);
+    pop_rule = i_pop_num <= POP_W'(POP_NUM) && COUNT_W'(i_pop_num) <= o_count;
   end
 
 `ifdef FORMAL
@@ -122,11 +126,13 @@ module gec_out_rec_props #(
   always_comb begin
     marked_ok = 1'b1;
     alone_ok  = 1'b1;
-    for (int k = 0; k < PORT_NUM; k++) begin
-      if (NUM_W'(k) < i_push_num) begin
+    for (int k = 0; k < PUSH_NUM; k++) begin
+      if (PUSH_W'(k) < i_push_num) begin
         marked_ok = marked_ok &&
           i_push_data[k] == ((tag_take && pick_port == PORT_W'(k)) ? '1 : '0);
       end
+    end
+    for (int k = 0; k < POP_NUM; k++) begin
       if (WIDE_W'(k) < model_count_r && !(tag_visible && tag_ahead_r == WIDE_W'(k))) begin
         alone_ok = alone_ok && o_head[k] == '0;
       end
@@ -182,7 +188,7 @@ module gec_out_rec_props #(
   assert property (tag_live_r |-> tag_ahead_r < model_count_r);
 
   a_tag_head :
-  assert property (tag_visible |-> o_head[tag_ahead_r[PORT_W-1:0]] == tag_data_r);
+  assert property (tag_visible |-> o_head[tag_ahead_r[HEAD_W-1:0]] == tag_data_r);
 `endif
 
 endmodule

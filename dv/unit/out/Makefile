@@ -1,7 +1,8 @@
 ROOT  := $(abspath ../../..)
 BUILD := $(ROOT)/build/out
-RTL   := $(addprefix $(ROOT)/rtl/,gec_pkg.sv gec_ram_1r1w.sv gec_out_fifo.sv gec_out_rec.sv gec_out.sv)
-SEEDS ?= 1 2 3
+RTL   := $(addprefix $(ROOT)/rtl/,gec_pkg.sv gec_ram_1r1w.sv gec_out_ptr.sv gec_out_fifo.sv gec_out_rec.sv gec_out.sv)
+include $(ROOT)/dv/unit/out/params.mk
+SEEDS ?= $(OUT_SEEDS)
 
 VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
           --timescale 1ns/1ps -Wall -Wno-fatal --top-module gec_out_tb
