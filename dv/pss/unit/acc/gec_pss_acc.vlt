@@ -1,0 +1,3 @@
+`verilator_config
+// the package serves the whole scanner, and a unit build uses only part of it
+lint_off -rule UNUSEDPARAM -file "*/rtl/gec_pss_pkg.sv"
