@@ -9,6 +9,7 @@ rtl/gec_ptb_port.sv
 rtl/gec_ptb.sv
 rtl/gec_prs_stage.sv
 rtl/gec_prs.sv
+rtl/gec_tcam_store.sv
 rtl/gec_crt_bank.sv
 rtl/gec_crt.sv
 rtl/gec_rul_prio.sv

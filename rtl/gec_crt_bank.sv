@@ -21,61 +21,44 @@ module gec_crt_bank
 );
 
   // criteria storage
-  logic [        ENTRY_NUM-1:0][           CONT_W-1:0] value_r;
-  logic [        ENTRY_NUM-1:0][           CONT_W-1:0] mask_r;
-  logic [        ENTRY_NUM-1:0]                        valid_r;
+  logic [ENTRY_NUM-1:0]                valid;
+  logic [ENTRY_NUM-1:0][   CONT_W-1:0] value;
+  logic [ENTRY_NUM-1:0][   CONT_W-1:0] mask;
 
-  // indexed read
-  logic [CRIT_PER_BANK_MAX-1:0]                        valid_all;
-  logic [CRIT_PER_BANK_MAX-1:0][           CONT_W-1:0] mask_all;
-  logic [CRIT_PER_BANK_MAX-1:0][           CONT_W-1:0] value_all;
+  // compare pipeline, built entries only
+  logic [ LANE_NUM-1:0][ENTRY_NUM-1:0] match_nxt;
+  logic [ LANE_NUM-1:0][ENTRY_NUM-1:0] match_r;
+  logic [ LANE_NUM-1:0]                cont_valid_r;
+  logic [ LANE_NUM-1:0]                qualify;
+  logic [ LANE_NUM-1:0][ENTRY_NUM-1:0] crit_nxt;
+  logic [ LANE_NUM-1:0][ENTRY_NUM-1:0] crit_r;
 
-  // compare pipeline
-  logic [         LANE_NUM-1:0][CRIT_PER_BANK_MAX-1:0] match_nxt;
-  logic [         LANE_NUM-1:0][CRIT_PER_BANK_MAX-1:0] match_r;
-  logic [         LANE_NUM-1:0]                        cont_valid_r;
-  logic [         LANE_NUM-1:0]                        qualify;
-  logic [         LANE_NUM-1:0][CRIT_PER_BANK_MAX-1:0] crit_nxt;
-  logic [         LANE_NUM-1:0][CRIT_PER_BANK_MAX-1:0] crit_r;
-
-  // table write
-  always_ff @(posedge i_clk) begin
-    for (int entry = 0; entry < ENTRY_NUM; entry++) begin
-      if (i_write && (i_entry == ENTRY_IDX_W'(entry))) begin
-        value_r[entry] <= i_wdata.value;
-        mask_r[entry]  <= i_wdata.mask;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      valid_r <= '0;
-    end else begin
-      for (int entry = 0; entry < ENTRY_NUM; entry++) begin
-        if (i_write && (i_entry == ENTRY_IDX_W'(entry))) begin
-          valid_r[entry] <= i_wdata.valid;
-        end
-      end
-    end
-  end
-
-  // table read
-  assign valid_all = CRIT_PER_BANK_MAX'(valid_r);
-  assign mask_all = (CRIT_PER_BANK_MAX * CONT_W)'(mask_r);
-  assign value_all = (CRIT_PER_BANK_MAX * CONT_W)'(value_r);
-  assign o_rdata = valid_all[i_entry] ?
-      '{valid: 1'b1, mask: mask_all[i_entry], value: value_all[i_entry]}
-      : '0;
+  gec_tcam_store #(
+      .ENTRY_MAX(CRIT_PER_BANK_MAX),
+      .ENTRY_NUM(ENTRY_NUM),
+      .WIDTH    (CONT_W)
+  ) u_store (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_write (i_write),
+      .i_entry (i_entry),
+      .i_wvalid(i_wdata.valid),
+      .i_wvalue(i_wdata.value),
+      .i_wmask (i_wdata.mask),
+      .o_rvalid(o_rdata.valid),
+      .o_rvalue(o_rdata.value),
+      .o_rmask (o_rdata.mask),
+      .o_valid (valid),
+      .o_value (value),
+      .o_mask  (mask)
+  );
 
   // compare cycle
-  for (genvar lane = 0; lane < LANE_NUM; lane++) begin : g_cmp_lane
-    for (genvar entry = 0; entry < CRIT_PER_BANK_MAX; entry++) begin : g_cmp_entry
-      if (entry < ENTRY_NUM) begin : g_built
-        assign match_nxt[lane][entry] =
-            valid_r[entry] && (((i_cont[lane] ^ value_r[entry]) & mask_r[entry]) == '0);
-      end else begin : g_absent
-        assign match_nxt[lane][entry] = 1'b0;
+  always_comb begin
+    for (int lane = 0; lane < LANE_NUM; lane++) begin
+      for (int entry = 0; entry < ENTRY_NUM; entry++) begin
+        match_nxt[lane][entry] =
+            valid[entry] && (((i_cont[lane] ^ value[entry]) & mask[entry]) == '0);
       end
     end
   end
@@ -89,7 +72,7 @@ module gec_crt_bank
   always_comb begin
     for (int lane = 0; lane < LANE_NUM; lane++) begin
       qualify[lane]  = cont_valid_r[lane] && i_frame_valid[lane];
-      crit_nxt[lane] = match_r[lane] & {CRIT_PER_BANK_MAX{qualify[lane]}};
+      crit_nxt[lane] = match_r[lane] & {ENTRY_NUM{qualify[lane]}};
     end
   end
 
@@ -97,7 +80,12 @@ module gec_crt_bank
     crit_r <= crit_nxt;
   end
 
-  assign o_crit = crit_r;
+  // unbuilt entries of a reduced build have no register and read zero
+  always_comb begin
+    for (int lane = 0; lane < LANE_NUM; lane++) begin
+      o_crit[lane] = CRIT_PER_BANK_MAX'(crit_r[lane]);
+    end
+  end
 
   // pragma translate_off
 `ifndef SYNTHESIS

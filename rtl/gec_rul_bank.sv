@@ -19,68 +19,49 @@ module gec_rul_bank
     output logic [LANE_NUM-1:0][ENTRY_MAX-1:0][RULE_SEG_NUM-1:0] o_seg_hit
 );
 
-  // rule storage
-  logic [ENTRY_NUM-1:0][ CRIT_MAX-1:0]                   value_r;
-  logic [ENTRY_NUM-1:0][ CRIT_MAX-1:0]                   mask_r;
-  logic [ENTRY_NUM-1:0]                                  valid_r;
+  // rule storage, whole rule written at once
+  logic [ENTRY_NUM-1:0]                                  valid;
+  logic [ENTRY_NUM-1:0][ CRIT_MAX-1:0]                   value;
+  logic [ENTRY_NUM-1:0][ CRIT_MAX-1:0]                   mask;
 
-  // indexed read
-  logic [ENTRY_MAX-1:0]                                  valid_all;
-  logic [ENTRY_MAX-1:0][ CRIT_MAX-1:0]                   mask_all;
-  logic [ENTRY_MAX-1:0][ CRIT_MAX-1:0]                   value_all;
+  // segment compare, built entries only
+  logic [ LANE_NUM-1:0][ENTRY_NUM-1:0][RULE_SEG_NUM-1:0] seg_hit_nxt;
+  logic [ LANE_NUM-1:0][ENTRY_NUM-1:0][RULE_SEG_NUM-1:0] seg_hit_r;
 
-  // segment compare
-  logic [ LANE_NUM-1:0][ENTRY_MAX-1:0][RULE_SEG_NUM-1:0] seg_hit_nxt;
-  logic [ LANE_NUM-1:0][ENTRY_MAX-1:0][RULE_SEG_NUM-1:0] seg_hit_r;
-
-  // table write, whole rule at once
-  always_ff @(posedge i_clk) begin
-    for (int entry = 0; entry < ENTRY_NUM; entry++) begin
-      if (i_write && (i_entry == ENTRY_IDX_W'(entry))) begin
-        value_r[entry] <= i_wdata.value;
-        mask_r[entry]  <= i_wdata.mask;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      valid_r <= '0;
-    end else begin
-      for (int entry = 0; entry < ENTRY_NUM; entry++) begin
-        if (i_write && (i_entry == ENTRY_IDX_W'(entry))) begin
-          valid_r[entry] <= i_wdata.valid;
-        end
-      end
-    end
-  end
-
-  // table read
-  assign valid_all = ENTRY_MAX'(valid_r);
-  assign mask_all = (ENTRY_MAX * CRIT_MAX)'(mask_r);
-  assign value_all = (ENTRY_MAX * CRIT_MAX)'(value_r);
-  assign o_rdata = valid_all[i_entry] ?
-      '{valid: 1'b1, mask: mask_all[i_entry], value: value_all[i_entry]}
-      : '0;
+  gec_tcam_store #(
+      .ENTRY_MAX(ENTRY_MAX),
+      .ENTRY_NUM(ENTRY_NUM),
+      .WIDTH    (CRIT_MAX)
+  ) u_store (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_write (i_write),
+      .i_entry (i_entry),
+      .i_wvalid(i_wdata.valid),
+      .i_wvalue(i_wdata.value),
+      .i_wmask (i_wdata.mask),
+      .o_rvalid(o_rdata.valid),
+      .o_rvalue(o_rdata.value),
+      .o_rmask (o_rdata.mask),
+      .o_valid (valid),
+      .o_value (value),
+      .o_mask  (mask)
+  );
 
   // segment compare
   // The rule valid bit is folded into segment 0, so that it is read in the
   // compare cycle together with the value and mask.
   for (genvar lane = 0; lane < LANE_NUM; lane++) begin : g_cmp_lane
-    for (genvar entry = 0; entry < ENTRY_MAX; entry++) begin : g_cmp_entry
-      if (entry < ENTRY_NUM) begin : g_built
-        logic [RULE_SEG_NUM-1:0] seg_equal;
+    for (genvar entry = 0; entry < ENTRY_NUM; entry++) begin : g_cmp_entry
+      logic [RULE_SEG_NUM-1:0] seg_equal;
 
-        for (genvar seg = 0; seg < RULE_SEG_NUM; seg++) begin : g_seg
-          assign seg_equal[seg] = ((i_crit[lane][seg*RULE_SEG_W+:RULE_SEG_W] ^
-                                    value_r[entry][seg*RULE_SEG_W+:RULE_SEG_W]) &
-                                   mask_r[entry][seg*RULE_SEG_W+:RULE_SEG_W]) == '0;
-        end
-
-        assign seg_hit_nxt[lane][entry] = seg_equal & {{(RULE_SEG_NUM - 1) {1'b1}}, valid_r[entry]};
-      end else begin : g_absent
-        assign seg_hit_nxt[lane][entry] = '0;
+      for (genvar seg = 0; seg < RULE_SEG_NUM; seg++) begin : g_seg
+        assign seg_equal[seg] = ((i_crit[lane][seg*RULE_SEG_W+:RULE_SEG_W] ^
+                                  value[entry][seg*RULE_SEG_W+:RULE_SEG_W]) &
+                                 mask[entry][seg*RULE_SEG_W+:RULE_SEG_W]) == '0;
       end
+
+      assign seg_hit_nxt[lane][entry] = seg_equal & {{(RULE_SEG_NUM - 1) {1'b1}}, valid[entry]};
     end
   end
 
@@ -88,7 +69,12 @@ module gec_rul_bank
     seg_hit_r <= seg_hit_nxt;
   end
 
-  assign o_seg_hit = seg_hit_r;
+  // unbuilt entries of a reduced build have no register and read zero
+  always_comb begin
+    for (int lane = 0; lane < LANE_NUM; lane++) begin
+      o_seg_hit[lane] = (ENTRY_MAX * RULE_SEG_NUM)'(seg_hit_r[lane]);
+    end
+  end
 
   // pragma translate_off
 `ifndef SYNTHESIS

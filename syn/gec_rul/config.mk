@@ -1,4 +1,5 @@
 export DESIGN_NAME = gec_rul
+EXTRA_VERILOG_FILES = $(GEC_ROOT)/rtl/gec_tcam_store.sv
 include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
 
 # The slang frontend copies a module per instance unless instance caching is

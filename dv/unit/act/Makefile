@@ -4,8 +4,9 @@ MACRO_BUILD := $(ROOT)/build/act_macro
 RTL         := $(addprefix $(ROOT)/rtl/,gec_pkg.sv gec_ram_sp.sv gec_ram_1r1w.sv \
                  gec_act_table.sv gec_act_cnt.sv gec_act.sv)
 MODELS      := $(addprefix $(ROOT)/dv/macros/,fakeram_256x64.sv fakeregfile_128x64.sv)
-SEEDS       ?= 1 2 3 4 5
-CYCLES      ?= 4000
+include $(ROOT)/dv/unit/act/params.mk
+SEEDS       ?= $(ACT_SEEDS)
+CYCLES      ?= $(ACT_CYCLES)
 
 VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
           --timescale 1ns/1ps -Wno-fatal -j 2 --top-module gec_act_tb

@@ -9,15 +9,20 @@ VFLAGS := --binary --timing --assert -Wno-fatal -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND
           --output-split 20000 --output-split-cfuncs 2000 -j $(JOBS) \
           -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
 RUNFLAGS := +verilator+rand+reset+2
-SEEDS := 1 2 3
 
-CRT_SRC := $(RTL)/gec_pkg.sv $(RTL)/gec_crt_bank.sv $(RTL)/gec_crt.sv tb_crt.sv
-RUL_SRC := $(RTL)/gec_pkg.sv $(RTL)/gec_rul_prio.sv $(RTL)/gec_rul_bank.sv $(RTL)/gec_rul.sv tb_rul.sv
-CSR_SRC := $(RTL)/gec_pkg.sv $(RTL)/gec_csr.sv tb_csr.sv
+include $(ROOT)/dv/unit/crc/params.mk
+SEEDS := $(CRC_SEEDS)
 
-.PHONY: all test crt crt_small rul rul_small csr latch
+# sources of each testbench
+SRC_tb_crt := $(RTL)/gec_pkg.sv $(RTL)/gec_tcam_store.sv $(RTL)/gec_crt_bank.sv $(RTL)/gec_crt.sv \
+              tb_crt.sv
+SRC_tb_rul := $(RTL)/gec_pkg.sv $(RTL)/gec_tcam_store.sv $(RTL)/gec_rul_prio.sv \
+              $(RTL)/gec_rul_bank.sv $(RTL)/gec_rul.sv tb_rul.sv
+SRC_tb_csr := $(RTL)/gec_pkg.sv $(RTL)/gec_csr.sv tb_csr.sv
 
-all test: crt crt_small rul rul_small csr
+.PHONY: all test $(CRC_RUNS) latch
+
+all test: $(CRC_RUNS)
 
 # $(1) name, $(2) top, $(3) sources, $(4) parameters
 define unit_tb
@@ -35,19 +40,16 @@ $(1): $(BUILD)/$(1)/V$(2)
 endef
 
 $(shell mkdir -p $(BUILD))
-$(eval $(call unit_tb,crt,tb_crt,$(CRT_SRC),))
-$(eval $(call unit_tb,crt_small,tb_crt,$(CRT_SRC),-GCRIT_PER_BANK=5))
-$(eval $(call unit_tb,rul,tb_rul,$(RUL_SRC),))
-$(eval $(call unit_tb,rul_small,tb_rul,$(RUL_SRC),-GRULE_NUM=20))
-$(eval $(call unit_tb,csr,tb_csr,$(CSR_SRC),))
+$(foreach run,$(CRC_RUNS),$(eval $(call unit_tb,$(run),$(CRC_TOP_$(run)),$(SRC_$(CRC_TOP_$(run))),$(CRC_PAR_$(run)))))
 
 # yosys read of each unit, fails on a latch or a failed check
 YOSYS_CHECK := hierarchy; proc; opt_clean; check -assert; \
                select -assert-none t:$$dlatch t:$$adlatch t:$$sr t:$$dlatchsr
 
 latch:
-	@set -e; cd $(ROOT); for unit in "gec_crt rtl/gec_crt_bank.sv rtl/gec_crt.sv" "gec_csr rtl/gec_csr.sv" \
-	    "gec_rul rtl/gec_rul_prio.sv rtl/gec_rul_bank.sv rtl/gec_rul.sv"; do \
+	@set -e; cd $(ROOT); for unit in "gec_crt rtl/gec_tcam_store.sv rtl/gec_crt_bank.sv rtl/gec_crt.sv" \
+	    "gec_csr rtl/gec_csr.sv" \
+	    "gec_rul rtl/gec_tcam_store.sv rtl/gec_rul_prio.sv rtl/gec_rul_bank.sv rtl/gec_rul.sv"; do \
 	  set -- $$unit; top=$$1; shift; \
 	  TMPDIR=/tmp yosys -q -l $(BUILD)/yosys_$$top.log \
 	    -p "read_slang rtl/gec_pkg.sv $$* --top $$top; $(YOSYS_CHECK)" \

@@ -1,8 +1,9 @@
 ROOT   := $(abspath ../../..)
 BUILD  ?= $(ROOT)/build/prs
 RTL    := $(addprefix $(ROOT)/rtl/,gec_pkg.sv gec_ptb_port.sv gec_ptb.sv gec_prs_stage.sv gec_prs.sv)
-STAGES ?= 10 3 1
-SEEDS  ?= 1 2 3
+include $(ROOT)/dv/unit/prs/params.mk
+STAGES ?= $(PRS_STAGES)
+SEEDS  ?= $(PRS_SEEDS)
 
 VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
           --timescale 1ns/1ps -Wno-fatal -j 2 --top-module gec_prs_tb
