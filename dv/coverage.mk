@@ -18,56 +18,39 @@ COV_TB_SKIP  := target_64b:% target_mix:% target_counters:full:% stall_%
 COV_TB_TESTS := $(filter-out $(COV_TB_SKIP),$(TB_TESTS))
 COV_TB_STD   := std_stacks
 
-# unit testbenches: name, top, sources, parameters and defines, seeds, arguments
+# unit testbenches: name, top, sources, parameters and defines, seeds, arguments. Tests,
+# parameters and seeds come from the params.mk of each unit, which its own make target reads.
+include dv/unit/ing/params.mk dv/unit/prs/params.mk dv/unit/act/params.mk dv/unit/out/params.mk \
+        dv/unit/crc/params.mk
+
 COV_UNIT_ING := dv/unit/ing/gec_ing_tb.sv
 COV_UNIT_PRS := dv/unit/prs/gec_prs_tb.sv
 COV_UNIT_ACT := dv/unit/act/gec_act_tb.sv
 COV_UNIT_OUT := dv/unit/out/gec_out_tb.sv
 COV_MACROS   := dv/macros/fakeram_256x64.sv dv/macros/fakeregfile_128x64.sv
 
-COV_UNITS := ing0 ing1 ing2 prs10 prs3 prs1 act act_macro out crt crt_small rul rul_small csr
+COV_UNITS := $(ING_TESTS:%=ing%) $(PRS_STAGES:%=prs%) act act_macro out $(CRC_RUNS)
 
-cov_top_ing0      := gec_ing_tb
-cov_src_ing0      := $(COV_UNIT_ING)
-cov_par_ing0      := -GTEST=0
-cov_top_ing1      := gec_ing_tb
-cov_src_ing1      := $(COV_UNIT_ING)
-cov_par_ing1      := -GTEST=1
-cov_top_ing2      := gec_ing_tb
-cov_src_ing2      := $(COV_UNIT_ING)
-cov_par_ing2      := -GTEST=2
-cov_top_prs10     := gec_prs_tb
-cov_src_prs10     := $(COV_UNIT_PRS)
-cov_par_prs10     := -GSTAGE_NUM=10
-cov_top_prs3      := gec_prs_tb
-cov_src_prs3      := $(COV_UNIT_PRS)
-cov_par_prs3      := -GSTAGE_NUM=3
-cov_top_prs1      := gec_prs_tb
-cov_src_prs1      := $(COV_UNIT_PRS)
-cov_par_prs1      := -GSTAGE_NUM=1
-cov_top_act       := gec_act_tb
-cov_src_act       := $(COV_UNIT_ACT)
-cov_seeds_act     := 1 2 3 4 5
-cov_args_act      := +cycles=4000
-cov_top_act_macro := gec_act_tb
-cov_src_act_macro := $(COV_MACROS) $(COV_UNIT_ACT)
-cov_par_act_macro := +define+GEC_ASAP7_MACROS
-cov_seeds_act_macro := 1 2 3 4 5
-cov_args_act_macro := +cycles=4000
-cov_top_out       := gec_out_tb
-cov_src_out       := $(COV_UNIT_OUT)
-cov_top_crt       := tb_crt
-cov_src_crt       := dv/unit/crc/tb_crt.sv
-cov_top_crt_small := tb_crt
-cov_src_crt_small := dv/unit/crc/tb_crt.sv
-cov_par_crt_small := -GCRIT_PER_BANK=5
-cov_top_rul       := tb_rul
-cov_src_rul       := dv/unit/crc/tb_rul.sv
-cov_top_rul_small := tb_rul
-cov_src_rul_small := dv/unit/crc/tb_rul.sv
-cov_par_rul_small := -GRULE_NUM=20
-cov_top_csr       := tb_csr
-cov_src_csr       := dv/unit/crc/tb_csr.sv
+# $(1) name, $(2) top, $(3) sources, $(4) parameters and defines, $(5) seeds, $(6) arguments
+define cov_unit_vars
+cov_top_$(1)   := $(2)
+cov_src_$(1)   := $(3)
+cov_par_$(1)   := $(4)
+cov_seeds_$(1) := $(5)
+cov_args_$(1)  := $(6)
+endef
+
+$(foreach test,$(ING_TESTS),\
+  $(eval $(call cov_unit_vars,ing$(test),gec_ing_tb,$(COV_UNIT_ING),-GTEST=$(test),$(ING_SEEDS),)))
+$(foreach stages,$(PRS_STAGES),\
+  $(eval $(call cov_unit_vars,prs$(stages),gec_prs_tb,$(COV_UNIT_PRS),-GSTAGE_NUM=$(stages),$(PRS_SEEDS),)))
+$(eval $(call cov_unit_vars,act,gec_act_tb,$(COV_UNIT_ACT),,$(ACT_SEEDS),+cycles=$(ACT_CYCLES)))
+$(eval $(call cov_unit_vars,act_macro,gec_act_tb,$(COV_MACROS) $(COV_UNIT_ACT),+define+GEC_ASAP7_MACROS,\
+  $(ACT_SEEDS),+cycles=$(ACT_CYCLES)))
+$(eval $(call cov_unit_vars,out,gec_out_tb,$(COV_UNIT_OUT),,$(OUT_SEEDS),))
+$(foreach run,$(CRC_RUNS),\
+  $(eval $(call cov_unit_vars,$(run),$(CRC_TOP_$(run)),dv/unit/crc/$(CRC_TOP_$(run)).sv,$(CRC_PAR_$(run)),\
+    $(CRC_SEEDS),)))
 
 # the unit runs are short, so their large generated code is compiled without optimization
 COV_UNIT_VFLAGS := --binary --timing --assert --timescale 1ns/1ps --x-initial unique \
@@ -83,7 +66,7 @@ $(COV_DIR)/unit/$(1)/sim: rtl/gec.f $(wildcard rtl/*.sv) $(cov_src_$(1)) $(COV_E
 	  -f rtl/gec.f $(cov_src_$(1)) >$(COV_DIR)/unit/$(1)/build.log 2>&1 \
 	  || { rm -f $$@; tail -n 20 $(COV_DIR)/unit/$(1)/build.log; exit 1; }
 
-$(foreach seed,$(or $(cov_seeds_$(1)),1 2 3),$(COV_DIR)/dat/unit_$(1)_$(seed).dat): \
+$(foreach seed,$(cov_seeds_$(1)),$(COV_DIR)/dat/unit_$(1)_$(seed).dat): \
     $(COV_DIR)/dat/unit_$(1)_%.dat: $(COV_DIR)/unit/$(1)/sim
 	@mkdir -p $(COV_DIR)/dat $(COV_DIR)/logs
 	@rm -f $$@
@@ -94,7 +77,7 @@ $(foreach seed,$(or $(cov_seeds_$(1)),1 2 3),$(COV_DIR)/dat/unit_$(1)_$(seed).da
 endef
 
 COV_UNIT_DATS := $(foreach unit,$(COV_UNITS),\
-                   $(foreach seed,$(or $(cov_seeds_$(unit)),1 2 3),$(COV_DIR)/dat/unit_$(unit)_$(seed).dat))
+                   $(foreach seed,$(cov_seeds_$(unit)),$(COV_DIR)/dat/unit_$(unit)_$(seed).dat))
 
 $(foreach unit,$(COV_UNITS),$(eval $(call cov_unit,$(unit))))
 

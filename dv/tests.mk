@@ -56,6 +56,8 @@ TB_TESTS := \
 	burst4:full:27 \
 	age_limit:hq64:28 \
 	capture_late:small:29 \
+	ready_five:small:42 \
+	ready_five:full:43 \
 	backpressure:full:30 \
 	counters:full:31 \
 	reset_mid:full:32 \

@@ -14,6 +14,7 @@ units=(
   "gec_prs:rtl/gec_prs*.sv rtl/gec_ptb*.sv"
   "gec_crt:rtl/gec_crt*.sv"
   "gec_rul:rtl/gec_rul*.sv"
+  "gec_tcam:rtl/gec_tcam_store.sv"
   "gec_act:rtl/gec_act*.sv"
   "gec_out:rtl/gec_out*.sv"
   "gec_csr:rtl/gec_csr.sv"

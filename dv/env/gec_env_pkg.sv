@@ -187,9 +187,9 @@ package gec_env_pkg;
     int cyc;
     int real_cyc;
     bit in_reset = 1;
-    bit prev_rst_low;
     int next_seq;
     int rel_seq;
+    bit rel_full;
     gec_frame frames[int];
     gec_frame open_f;
     gec_frame sop_prev[$];
@@ -302,6 +302,7 @@ package gec_env_pkg;
       res_count = 0;
       next_seq  = 0;
       rel_seq   = 0;
+      rel_full  = 0;
     endfunction
 
     // real-time entry point, once per cycle
@@ -310,6 +311,19 @@ package gec_env_pkg;
       monitor_axil(p);
       hist.push_back(p);
       if (hist.size() > MODEL_LAG) process(hist.pop_front());
+    endfunction
+
+    // the outputs that i_rst_n gates, read again after the reset input of the cycle settled
+    function void settle_outputs(port_t p);
+      int last = hist.size() - 1;
+      if (last < 0) return;
+      hist[last].tvalid  = p.tvalid;
+      hist[last].awready = p.awready;
+      hist[last].wready  = p.wready;
+      hist[last].arready = p.arready;
+      hist[last].bvalid  = p.bvalid;
+      hist[last].rvalid  = p.rvalid;
+      hist[last].irq     = p.irq;
     endfunction
 
     function void flush();
@@ -358,17 +372,15 @@ package gec_env_pkg;
     function void process(port_t p);
       cyc++;
       if (!p.rst_n) begin
-        if (prev_rst_low) check_reset_outputs(p);
+        check_reset_outputs(p);
         if (!in_reset) clear_all();
         for (int k = 0; k < SEG_NUM; k++)
         if (p.seg_valid[k] && p.seg_sop[k]) drop_handles.push_back(p.seg_handle[k]);
         while (wr_q.size() > 0 && wr_q[0].cyc <= cyc) void'(wr_q.pop_front());
         in_reset = 1;
-        prev_rst_low = 1;
         return;
       end
-      in_reset = 0;
-      prev_rst_low = 0;
+      in_reset   = 0;
 
       rec_popped = 0;
       res_popped = 0;
@@ -760,17 +772,21 @@ package gec_env_pkg;
       while (rtoks.size() > 0 && rtoks[0].pos <= rel_seq) apply_release_cmd(rtoks.pop_front());
     endfunction
 
+    // up to four frames a cycle, so a frame behind four others is released a cycle late
     function void release_step();
+      int released = 0;
       release_tokens();
-      while (frames.exists(
+      while (released < SEG_NUM && frames.exists(
           rel_seq
       ) && frames[rel_seq].t >= 0 && frames[rel_seq].t + RELEASE_AT <= cyc) begin
         gec_frame f = frames[rel_seq];
         release_frame(f);
         frames.delete(rel_seq);
         rel_seq++;
+        released++;
         release_tokens();
       end
+      rel_full = released == SEG_NUM;
     endfunction
 
     function void release_frame(gec_frame f);
@@ -778,7 +794,8 @@ package gec_env_pkg;
       desc_t d = '0;
       int len = f.nbytes > MAX_FRAME_LEN ? MAX_FRAME_LEN : f.nbytes;
       bit oversize = f.nbytes > MAX_FRAME_LEN || !f.ended;
-      if (f.t + RELEASE_AT != cyc) error($sformatf("model released seq %0d late", f.seq));
+      if (f.t + RELEASE_AT != cyc && !(rel_full && f.t + RELEASE_AT + 1 == cyc))
+        error($sformatf("model released seq %0d late", f.seq));
       frames_released++;
       if (f.mac_err) stats[STAT_MAC_ERR]++;
       if (oversize) stats[STAT_OVERSIZE]++;

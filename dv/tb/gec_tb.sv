@@ -230,6 +230,26 @@ module gec_tb
     end
   end
 
+  // The cycle loop reads the outputs in the same step in which it drives i_rst_n, before the
+  // outputs that i_rst_n gates have followed it. They are read again once settled, so that the
+  // model checks them in the first cycle of reset as well.
+  initial begin : settle_loop
+    port_t p;
+    forever begin
+      @(negedge clk);
+      #1;
+      p = '0;
+      p.tvalid = axis_tvalid;
+      p.awready = axil_awready;
+      p.wready = axil_wready;
+      p.arready = axil_arready;
+      p.bvalid = axil_bvalid;
+      p.rvalid = axil_rvalid;
+      p.irq = irq;
+      model.settle_outputs(p);
+    end
+  end
+
   // command trace from the top-level wiring, for debugging only
   bit verbose;
   initial begin

@@ -783,6 +783,77 @@ package gec_sys_tests_pkg;
       check_all_stats("late capture");
     endtask
 
+    // five frames with one ready time: a frame opened in segment 3 is closed by the sop in
+    // segment 0 of the next cycle, which carries four single-segment frames. a cycle of four
+    // that is not the last of its block may leave segment 3 open, which repeats the case
+    function void script_five(ref bus_t q[$], input int gap_max, inout int frames, inout int fives);
+      bus_t b = '0;
+      int   lead = int'($urandom_range(3));
+      int   fours = int'($urandom_range(3));
+      for (int k = 0; k < lead; k++)
+      put_seg(b, k, 1, 1, 1'($urandom_range(15) == 0), $urandom_range(22));
+      put_seg(b, SEG_NUM - 1, 1, 0, 0);
+      q.push_back(b);
+      frames += lead + 1;
+      for (int c = 0; c <= fours; c++) begin
+        bit open = c < fours && $urandom_range(1) != 0;
+        if (q[$].valid[SEG_NUM-1] && !q[$].eop[SEG_NUM-1]) fives++;
+        b = '0;
+        for (int k = 0; k < SEG_NUM; k++) begin
+          bit eop = !(open && k == SEG_NUM - 1);
+          put_seg(b, k, 1, eop, 1'($urandom_range(15) == 0), $urandom_range(22));
+        end
+        q.push_back(b);
+        frames += SEG_NUM;
+      end
+      repeat ($urandom_range(gap_max)) q.push_back('0);
+    endfunction
+
+    task five_blocks(int blocks, int gap_max);
+      bus_t q[$];
+      int frames = 0;
+      int fives = 0;
+      for (int i = 0; i < blocks; i++) script_five(q, gap_max, frames, fives);
+      run_script(q);
+      $display("ready_five: %0d blocks, %0d frames, %0d cycles with five ready frames", blocks,
+               frames, fives);
+    endtask
+
+    task test_ready_five();
+      load_basic_program();
+      meter.log_lat = 1;
+
+      // ready consumer
+      five_blocks(150, 6);
+      five_blocks(100, 1);
+      drain();
+      check_all_stats("ready consumer");
+      $display("ready_five: ready consumer, latency %0d to %0d", meter.lat_min, meter.lat_max);
+      if (meter.lat_max > LATENCY + 1)
+        api.error($sformatf("latency %0d with a ready consumer", meter.lat_max));
+      meter.log_lat  = 0;
+
+      // random backpressure, then stalls that reach demotion but not loss
+      cons.ready_pct = 60;
+      five_blocks(200, 6);
+      drain();
+      cons.ready_pct = 100;
+      fork
+        five_blocks(300, 4);
+        begin
+          for (int rep = 0; rep < 8; rep++) begin
+            api.wait_cycles($urandom_range(20, 120));
+            cons.stall_left = int'($urandom_range(10, 160));
+          end
+        end
+      join
+      drain();
+      check_all_stats("backpressure");
+      if (model.stats[STAT_DEMOTED] == 0) api.error("the stalls demoted no frame");
+      if (model.frames_lost != 0) api.error($sformatf("%0d frames lost", model.frames_lost));
+      for (int r = 0; r < 4; r++) api.cnt_read(r, 0);
+    endtask
+
     // deep header queue, unpaced bursts past the age limit
     task test_age_limit();
       load_basic_program();
@@ -1345,6 +1416,7 @@ package gec_sys_tests_pkg;
         "reset_bp": test_reset_bp();
         "age_limit": test_age_limit();
         "capture_late": test_capture_late();
+        "ready_five": test_ready_five();
         default: super.run_test(name);
       endcase
     endtask
