@@ -7,7 +7,8 @@ concrete case that the unfixed plan gets wrong. The fix is part of the
 specification, and the last column names the test or run that would fail on
 the unfixed design. A second review of the plan added DR11 to DR15. A review
 of the move of the output record FIFO into RAM, made before its RTL, added
-DR16 to DR21.
+DR16 to DR21. DR22 came from a directed test of the bus error rule on the
+complete design.
 
 .. list-table::
    :header-rows: 1
@@ -181,3 +182,16 @@ DR16 to DR21.
      - The join check compares the whole 16-bit sequence number.
      - Join assertion in ``gec_out``, ``backpressure`` and ``stall_beat``
        top-level tests
+   * - DR22
+     - A frame opened in segment 3 was closed by the SOP in segment 0 of the
+       next cycle, which started four single-segment frames, so five frames
+       had one ready time. The specification allowed at most four, and
+       release takes four a cycle, so the fifth frame could not be released
+       at t + 70.
+     - low
+     - No RTL change, because no frame is lost or reordered. The
+       specification states the case, releases a frame at t + 71 when four
+       earlier frames are released at t + 70, and bounds the delay to one
+       cycle. The reference model releases at most four frames a cycle.
+     - ``ready_five`` top-level test (small, full), with a ready consumer,
+       random ``tready`` and stalls to demotion

@@ -140,15 +140,25 @@ Every frame gets a 16-bit sequence number at its SOP, incremented by one per
 frame in bus order, counting from zero after reset. A frame *arrives* in its
 SOP cycle. Its *ready time* t is the cycle that carries its last captured
 byte, which is byte 255, or the frame's last byte for a frame of 256 bytes or
-fewer. Ready times never decrease along the sequence, and at most four frames
-share one.
+fewer. Ready times never decrease along the sequence. At most four frames
+share one, with one exception. When a SOP in segment 0 closes an open frame
+(Errors) in a cycle whose four segments all start frames, the closed frame
+and the four new ones share a ready time.
+
+Frames are released in sequence order, at most four in a cycle, each in
+cycle t + 70 or, when four earlier frames are released in that cycle, in
+cycle t + 71. A frame is therefore released late only after five frames have
+shared a ready time, and never by more than one cycle. At most one frame is
+open across a cycle boundary, so no n consecutive cycles hold the ready
+times of more than 4n + 1 frames.
 
 The descriptor of every frame, classified or not, is presented on the stream
-port in cycle t + 72 when the consumer has been ready and the output queues
-were empty. Latency is therefore measured from the bus cycle that carries the
-last captured byte to the first cycle in which ``o_axis_tvalid`` is high with
-that descriptor in a slot, and it is exactly 72 cycles for every frame while
-``i_axis_tready`` stays high.
+port two cycles after its release, in cycle t + 72 (t + 73 for a frame
+released late) when the consumer has been ready and the output queues were
+empty. Latency is therefore measured from the bus cycle that carries the last
+captured byte to the first cycle in which ``o_axis_tvalid`` is high with that
+descriptor in a slot, and it is exactly 72 cycles for every frame that is not
+released late while ``i_axis_tready`` stays high.
 
 Internally the time from t to the descriptor splits as follows. The figures
 are part of this specification, because the dispatch age limit and the token
@@ -336,9 +346,9 @@ action and still reports the rule.
 Output and backpressure
 -----------------------
 
-Every frame is *released* in cycle t + 70, in sequence order, up to four per
-cycle. At release the outcome of each frame is decided once, in sequence
-order.
+Every frame is *released* in cycle t + 70, or t + 71 as described under
+Frame order, ready time and latency, in sequence order, up to four per cycle.
+At release the outcome of each frame is decided once, in sequence order.
 
 1. If the record FIFO (1,032 entries) is full, the frame is *lost*. It gets no
    descriptor, its lane result is discarded, ``STAT_LOST`` counts it and
@@ -361,8 +371,8 @@ records that were in the record FIFO at the start of the cycle, four of them
 or all when fewer are held, each classified record joined with the head of
 the result FIFO. Valid slots are packed from slot 0 and ``o_axis_tkeep``
 marks them. A record released into an empty FIFO while the register is free
-is therefore presented at t + 72, and that holds again once the FIFO has
-drained after a stall.
+is therefore presented two cycles after its release, and that holds again
+once the FIFO has drained after a stall.
 
 Nothing can push back on the MAC, so the two FIFOs set how long the consumer
 may stall. The limits below follow from the FIFO sizes for a stall that
@@ -785,14 +795,17 @@ A valid segment with SOP while a frame is still open closes that frame at
 the previous segment with its MAC error flag set, sets ``IRQ_BUS_ERROR``, and
 starts the new frame. The closed frame's ready time is the cycle of that SOP,
 because only then is its end known, and its captured length is the bytes
-received. A frame whose first 256 bytes have not arrived by two cycles after
-its SOP is closed for capture then, with the bytes received, and treated as
-longer than the window. A valid segment without SOP outside a frame is
-discarded, counted in ``STAT_DISCARD`` and sets ``IRQ_DISCARD``. A frame
-whose EOP has not arrived by its release is reported as oversize, with the
-length counted over the bus cycles up to t + 66 (at most 9,600), and its
-later segments are accepted and ignored. A legal 9,600-byte frame ends by
-t + 64.
+received. When that SOP is in segment 0 and all four segments of its cycle
+start frames, five frames share that ready time, and the last of them is
+released and presented one cycle late, as described under Frame order, ready
+time and latency. No frame is lost or reordered. A frame whose first 256
+bytes have not arrived by two cycles after its SOP is closed for capture
+then, with the bytes received, and treated as longer than the window. A
+valid segment without SOP outside a frame is discarded, counted in
+``STAT_DISCARD`` and sets ``IRQ_DISCARD``. A frame whose EOP has not arrived
+by its release is reported as oversize, with the length counted over the bus
+cycles up to t + 66 (at most 9,600), and its later segments are accepted and
+ignored. A legal 9,600-byte frame ends by t + 64.
 
 Reset
 -----

@@ -8,7 +8,8 @@ bodies. The model sees only the top-level ports. It computes every field of
 every descriptor, the cycle in which each descriptor must appear, the read
 data of every table command, the per-rule counters and the statistics. The
 scoreboard compares every output beat with the model, so order, the one
-descriptor per frame and the latency are checked to the cycle.
+descriptor per frame and the latency are checked to the cycle. The outputs
+that reset holds low are checked in every cycle of reset, the first included.
 
 Expected values for the standard protocol stacks come from tshark, which
 evaluates a display filter equivalent to each rule on the same frames
@@ -148,6 +149,9 @@ Top-level tests
    * - ``capture_late``
      - small
      - A MAC that breaks the capture rule inside a frame's first 256 bytes
+   * - ``ready_five``
+     - small, full
+     - A frame opened in segment 3 and closed by the SOP in segment 0 of a cycle of four single-segment frames, so that five frames share one ready time, often in consecutive cycles, with a ready consumer, random ``tready`` and stalls to demotion. Every frame gets one descriptor in order, none is lost, and with a ready consumer no latency exceeds 73 cycles
 
 Unit testbenches
 ----------------
@@ -179,10 +183,11 @@ prints the figures of every unit and of the whole RTL and the count of every
 cover point, and writes an HTML report to ``build/cov/html``.
 
 The runs are every unit testbench, with the seeds and parameter sets of its
-own make target, and every top-level test of ``make test`` except
-``target_64b``, ``target_mix``, ``target_counters`` on the full build and the
-``stall_`` tests. These long runs are left out to keep the CI time
-down, and the figures below do not include them. A run that ends but fails
+own make target, which both take from the unit's ``params.mk``, and every
+top-level test of ``make test`` except ``target_64b``, ``target_mix``,
+``target_counters`` on the full build and the ``stall_`` tests. These long
+runs are left out to keep the CI time down, and the figures below do not
+include them. A run that ends but fails
 its own check still counts, and the target names it.
 
 A line is covered when a statement on it has been executed. The branches are
@@ -216,20 +221,24 @@ file. No line is excluded.
      - 97.0% (1,663 of 1,714)
    * - ``gec_crt``
      - ``gec_crt``, ``gec_crt_bank``
-     - 100.0% (53 of 53)
-     - 99.3% (274 of 276)
+     - 100.0% (46 of 46)
+     - 99.2% (234 of 236)
    * - ``gec_rul``
      - ``gec_rul``, ``gec_rul_bank``, ``gec_rul_prio``
-     - 100.0% (66 of 66)
-     - 100.0% (403 of 403)
+     - 100.0% (54 of 54)
+     - 100.0% (318 of 318)
+   * - ``gec_tcam``
+     - ``gec_tcam_store``
+     - 100.0% (14 of 14)
+     - 100.0% (189 of 189)
    * - ``gec_act``
      - ``gec_act``, ``gec_act_table``, ``gec_act_cnt``
      - 100.0% (184 of 184)
      - 100.0% (446 of 446)
    * - ``gec_out``
-     - ``gec_out``, ``gec_out_fifo``, ``gec_out_rec``
-     - 100.0% (411 of 411)
-     - 100.0% (1,166 of 1,166)
+     - ``gec_out``, ``gec_out_fifo``, ``gec_out_rec``, ``gec_out_ptr``
+     - 100.0% (381 of 381)
+     - 100.0% (1,180 of 1,180)
    * - ``gec_csr``
      - ``gec_csr``
      - 99.5% (190 of 191)
@@ -244,8 +253,8 @@ file. No line is excluded.
      - no statements
    * - Total
      - every file of ``rtl/gec.f``
-     - 99.9% (1,741 of 1,743)
-     - 98.0% (6,870 of 7,009)
+     - 99.9% (1,706 of 1,708)
+     - 98.0% (6,948 of 7,087)
 
 The uncovered lines are the failing arm of a function that only an
 assertion in ``gec_prs`` calls, and the default arm of the register read
@@ -279,10 +288,10 @@ a label. Only ``std_stacks`` loads that program.
      - Result
    * - ``cp_sop4``
      - Four SOPs in one bus cycle (``gec_ing`` events)
-     - hit (7 tests)
+     - hit (9 tests)
    * - ``cp_sop4_queue_nearly_full``
      - Four SOPs in one cycle with room in the header queue for one to three of them
-     - hit (``burst4``, ``stats_irq``, ``age_limit``)
+     - hit (``burst4``, ``stats_irq``, ``age_limit``, ``ready_five``)
    * - ``cp_bypass_age``
      - A frame bypassed at the dispatch age limit
      - hit (``age_limit``)
@@ -291,10 +300,10 @@ a label. Only ``std_stacks`` loads that program.
      - hit (4 tests)
    * - ``cp_exc_trunc``
      - A frame leaves a lane with truncation
-     - hit (20 tests)
+     - hit (22 tests)
    * - ``cp_exc_zero_len``
      - A frame leaves a lane with zero length
-     - hit (4 tests)
+     - hit (6 tests)
    * - ``cp_exc_layers``
      - A frame leaves a lane with too many layers
      - hit (4 tests)
@@ -309,10 +318,10 @@ a label. Only ``std_stacks`` loads that program.
      - hit (``std_stacks``)
    * - ``cp_rule_b2b_lane``
      - Two updates for one rule next to each other in one lane's counter queue, pushed in one cycle or in consecutive cycles
-     - hit (30 tests)
+     - hit (31 tests)
    * - ``cp_rule_b2b_cross``
      - Updates for one rule in both lanes, in one cycle or in consecutive cycles
-     - hit (27 tests)
+     - hit (29 tests)
    * - ``cp_rule_hit_token_hit``
      - An update, a counter token for the same rule and another update, next to each other in one lane's queue
      - hit (``dflt_split``, ``target_counters``)
@@ -321,7 +330,7 @@ a label. Only ``std_stacks`` loads that program.
      - hit (6 tests)
    * - ``cp_demoted``
      - A frame demoted at release
-     - hit (6 tests)
+     - hit (8 tests)
    * - ``cp_lost``
      - A frame lost at release
      - hit (3 tests)

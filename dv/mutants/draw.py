@@ -25,6 +25,7 @@ UNITS = [
     ("gec_out", "out", "make -C dv/unit/out test SEEDS=1 OPT_FAST=-O0"),
     ("gec_rul", "rul", "make -C dv/unit/crc rul"),
     ("gec_crt", "crt", "make -C dv/unit/crc crt"),
+    ("gec_tcam", "crt", "make -C dv/unit/crc crt"),
     ("gec_csr", "csr", "make -C dv/unit/crc csr"),
     ("gec_prs", "prs", "make -C dv/unit/prs test STAGES=1 SEEDS=1 OPT_FAST=-O0"),
     ("gec_ptb", "ptb", "make -C dv/unit/prs test STAGES=1 SEEDS=1 OPT_FAST=-O0"),
@@ -188,8 +189,11 @@ def main():
         raise SystemExit(f"seed {seed} was used by an earlier draw")
     taken = {(row[1], row[4]) for row in rows}
 
+    # the files of the block, without the package and the top level
+    listed = [ROOT / line.strip() for line in (ROOT / "rtl/gec.f").read_text().splitlines()
+              if line.strip()]
     pool = {"control": [], "data": []}
-    for path in sorted((ROOT / "rtl").glob("gec_*.sv")):
+    for path in sorted(listed):
         if path.name in ("gec_pkg.sv", "gec_top.sv"):
             continue
         unit, test = unit_of(path.name)
