@@ -8,20 +8,20 @@ shift 3
 status=0
 mkdir -p "$dir"
 
-# units as in the test plan, each a list of file patterns
-units=(
-  "gec_ing:rtl/gec_ing*.sv"
-  "gec_prs:rtl/gec_prs*.sv rtl/gec_ptb*.sv"
-  "gec_crt:rtl/gec_crt*.sv"
-  "gec_rul:rtl/gec_rul*.sv"
-  "gec_tcam:rtl/gec_tcam_store.sv"
-  "gec_act:rtl/gec_act*.sv"
-  "gec_out:rtl/gec_out*.sv"
-  "gec_csr:rtl/gec_csr.sv"
-  "gec_ram:rtl/gec_ram_*.sv"
-  "gec_top:rtl/gec_top.sv"
-  "gec_pkg:rtl/gec_pkg.sv"
-)
+# units as in the test plan, one a line: name, then its file patterns. The
+# block's file list and the folder of its cover point modules come with it.
+units_file=${COV_UNITS_FILE:-dv/cover/units.txt}
+filelist=${COV_FILELIST:-rtl/gec.f}
+points_dir=${COV_POINTS_DIR:-dv/cover/}
+if [ ! -s "$units_file" ] || [ ! -s "$filelist" ]; then
+  echo "coverage: $units_file or $filelist is missing"
+  exit 1
+fi
+units=()
+while read -r name patterns; do
+  [[ -z $name || $name == \#* ]] && continue
+  units+=("$name:$patterns")
+done <"$units_file"
 lcov_opts=(--quiet --rc branch_coverage=1 --ignore-errors unused,empty)
 
 # every run must have left its data
@@ -57,7 +57,7 @@ fi
 # every file of the build must have been measured
 while read -r file; do
   case $file in
-    rtl/gec_top.sv | rtl/gec_pkg.sv) ;;
+    rtl/gec_top.sv | rtl/gec_pkg.sv | rtl/gec_pss_top.sv | rtl/gec_pss_pkg.sv) ;;
     *)
       if ! grep -qx "SF:$file" "$dir/rtl.info"; then
         echo "no coverage data for $file"
@@ -65,7 +65,7 @@ while read -r file; do
       fi
       ;;
   esac
-done < <(grep -v '^ *$' rtl/gec.f)
+done < <(grep -v '^ *$' "$filelist")
 
 # figures of one tracefile: hit lines, lines, hit branches, branches
 figures() {
@@ -85,14 +85,15 @@ judge() {
 }
 
 printf '%-9s %-22s %-22s\n' unit lines branches
-for unit in "${units[@]}" "total:rtl/*.sv"; do
+total_patterns=$(grep -v '^ *$' "$filelist" | tr '\n' ' ')
+for unit in "${units[@]}" "total:$total_patterns"; do
   name=${unit%%:*}
   read -r -a patterns <<<"${unit#*:}"
   lcov "${lcov_opts[@]}" --extract "$dir/rtl.info" "${patterns[@]}" -o "$dir/unit_$name.info" \
     >/dev/null 2>&1
   if [ ! -s "$dir/unit_$name.info" ]; then
     # declarations and instances only, which line coverage does not count
-    if [[ $name == gec_top || $name == gec_pkg ]]; then
+    if [[ $name == *_top || $name == *_pkg ]]; then
       printf '%-9s no statements to cover\n' "$name"
     else
       printf '%-9s no data\n' "$name"
@@ -116,7 +117,7 @@ done
 # cover points of the bind modules, summed over instances
 echo
 echo "cover points"
-python3 - "$dir/merged.dat" <<'EOF'
+python3 - "$dir/merged.dat" "$points_dir" <<'EOF'
 import re, sys
 counts = {}
 for line in open(sys.argv[1], encoding="latin-1"):
@@ -124,7 +125,7 @@ for line in open(sys.argv[1], encoding="latin-1"):
     if not match:
         continue
     keys = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item)
-    if keys.get("t") != "user" or not keys.get("f", "").startswith("dv/cover/"):
+    if keys.get("t") != "user" or not keys.get("f", "").startswith(sys.argv[2]):
         continue
     name = keys["f"].split("/")[-1].replace(".sv", "") + "." + keys.get("o", "?")
     counts[name] = counts.get(name, 0) + int(match.group(2))
