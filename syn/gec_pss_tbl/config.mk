@@ -1,0 +1,5 @@
+export DESIGN_NAME = gec_pss_tbl
+include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
+
+export VERILOG_FILES = $(GEC_ROOT)/rtl/gec_pss_pkg.sv \
+                       $(GEC_ROOT)/rtl/gec_pss_tbl.sv
