@@ -1,7 +1,10 @@
 #!/usr/bin/env python3
 """Draw mutant lines from the RTL units and append them to mutants.tsv.
 
-Usage: draw.py SEED [CONTROL DATA]
+Usage: draw.py [--filelist FILE] SEED [CONTROL DATA]
+
+The lines come from the files of rtl/gec.f, or of FILE for another block,
+whose own units alone are drawn from.
 
 Every draw adds rows and never changes or removes an existing one. A seed
 may be used once, and lines already in the table are not drawn again.
@@ -29,7 +32,19 @@ UNITS = [
     ("gec_csr", "csr", "make -C dv/unit/crc csr"),
     ("gec_prs", "prs", "make -C dv/unit/prs test STAGES=1 SEEDS=1 OPT_FAST=-O0"),
     ("gec_ptb", "ptb", "make -C dv/unit/prs test STAGES=1 SEEDS=1 OPT_FAST=-O0"),
+    ("gec_pss_ing", "pss_ing", "make -C dv/pss/unit/ing test SEEDS=1"),
+    ("gec_pss_tbl", "pss_tbl", "make -C dv/pss/unit/tbl test-full SEEDS=1"),
+    ("gec_pss_csr", "pss_csr", "make -C dv/pss/unit/tbl test-full SEEDS=1"),
+    ("gec_pss_cmp", "pss_cmp", "make -C dv/pss/unit/cmp test BUILDS=small SEEDS=1"),
+    ("gec_pss_acc", "pss_acc", "make -C dv/pss/unit/acc test BUILDS=full SEEDS=1"),
+    ("gec_pss_out", "pss_out", "make -C dv/pss/unit/acc test BUILDS=full SEEDS=1"),
 ]
+
+# blocks: file list, the files left out of the draw, and the prefix of its own units
+BLOCKS = {
+    "rtl/gec.f": (("gec_pkg.sv", "gec_top.sv"), "gec_"),
+    "rtl/gec_pss.f": (("gec_pss_pkg.sv", "gec_pss_top.sv"), "gec_pss_"),
+}
 
 # fault operators, each a pattern and its replacement
 OPERATORS = [
@@ -175,12 +190,18 @@ def shuffle(items, seed):
 
 
 def main():
-    if len(sys.argv) not in (2, 4):
+    args = sys.argv[1:]
+    filelist = "rtl/gec.f"
+    if args[:1] == ["--filelist"] and len(args) > 1:
+        filelist = args[1]
+        args = args[2:]
+    if len(args) not in (1, 3) or filelist not in BLOCKS:
         raise SystemExit(__doc__)
-    seed = sys.argv[1]
+    skipped, prefix = BLOCKS[filelist]
+    seed = args[0]
     wanted = {"control": 15, "data": 15}
-    if len(sys.argv) == 4:
-        wanted = {"control": int(sys.argv[2]), "data": int(sys.argv[3])}
+    if len(args) == 3:
+        wanted = {"control": int(args[1]), "data": int(args[2])}
 
     rows = []
     if TABLE.exists():
@@ -190,11 +211,11 @@ def main():
     taken = {(row[1], row[4]) for row in rows}
 
     # the files of the block, without the package and the top level
-    listed = [ROOT / line.strip() for line in (ROOT / "rtl/gec.f").read_text().splitlines()
+    listed = [ROOT / line.strip() for line in (ROOT / filelist).read_text().splitlines()
               if line.strip()]
     pool = {"control": [], "data": []}
     for path in sorted(listed):
-        if path.name in ("gec_pkg.sv", "gec_top.sv"):
+        if path.name in skipped or not path.name.startswith(prefix):
             continue
         unit, test = unit_of(path.name)
         name = f"rtl/{path.name}"
