@@ -195,3 +195,68 @@ complete design.
        cycle. The reference model releases at most four frames a cycle.
      - ``ready_five`` top-level test (small, full), with a ready consumer,
        random ``tready`` and stalls to demotion
+
+Payload signature scanner
+-------------------------
+
+The scanner's plan was reviewed in the same way before its RTL was written.
+The fixes are part of the scanner's specification and its microarchitecture
+document.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - PS1
+     - Frame F0 opened with an SOP in segment 3 and had no EOP. The next
+       cycle carried four single-segment frames, and the SOP in segment 0
+       closed F0 by a bus-rule error, so five results formed in one cycle
+       while the accumulator, counters and queue took four. One result was
+       lost with the consumer ready.
+     - high
+     - The accumulator, the counters, the statistics and the queue take five
+       results a cycle in order. The queue has eight RAM banks and pops four
+       a beat. The closed frame's latency counts from its closing cycle, and
+       the one-cycle slip of later results after a five-result cycle is
+       stated.
+     - ``ps1_five`` top-level test, repeated and under backpressure,
+       ``dv/pss/unit/acc`` and ``dv/pss/unit/ing`` five-close cycles,
+       record store proof at five pushes and four pops
+   * - PS2
+     - A 9,600-byte frame on bank A was open across a commit and ended in
+       segment 0 of the cycle in which three short frames on bank B ended.
+       With one epoch advanced at completion, all four results carried the
+       same epoch although two tables were used.
+     - high
+     - Each bank has its own epoch. At the switch the new bank's epoch is
+       the old one's plus one, and each result carries its own bank's
+       epoch.
+     - ``ps2_epoch`` top-level test, ``dv/pss/unit/tbl`` epoch and copy
+       checks
+   * - PS3
+     - A commit was accepted while a frame was open and the MAC then sent
+       nothing. The frame never closed, so every later shadow write and
+       commit was refused until reset.
+     - high
+     - A frame is closed for scanning at EOP, at its 16,384th byte, 128
+       cycles after its SOP, or by an SOP while open. Time-out and oversize
+       are flagged and later segments ignored, so a commit completes within
+       140 cycles.
+     - ``ps3_timeout`` top-level test, assertion ``a_pending_bound`` in
+       ``gec_pss_tbl``
+   * - PS4
+     - A 20,000-byte frame held a 4-byte signature at bytes 17,000 to
+       17,003 with window 0 to 16,383. With the segment offset saturated at
+       16,383 the end-position bound allowed only positions 0 to 3 of that
+       segment, and the match was missed.
+     - medium
+     - Only the first 16,384 bytes of a frame are scanned, so no offset
+       saturates, and the result flags oversize.
+     - ``ps4_window`` top-level test (a signature ending at byte 16,383,
+       one crossing it, a 20,000-byte frame), ``dv/pss/unit/cmp`` window
+       edges at every segment offset

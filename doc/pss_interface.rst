@@ -323,10 +323,11 @@ result carries the epoch of the bank that scanned its frame, so results of
 frames scanned with different tables differ in epoch even when they leave in
 one beat. ``STATUS.EPOCH`` reads the active bank's epoch.
 
-While a commit is pending, a write to any table word and a write to
-``COMMIT`` are refused. They return SLVERR, change nothing and set
-``IRQ_REFUSED``. A write of zero to bit 0 of ``COMMIT`` does nothing and
-returns OKAY. Table reads return the shadow bank, and while a commit is
+While a commit is pending, a write to any table word and a write of one to
+bit 0 of ``COMMIT`` are refused. They return SLVERR, change nothing and set
+``IRQ_REFUSED``. A ``COMMIT`` write that leaves bit 0 clear, or whose
+``wstrb`` bit 0 is low, does nothing and returns OKAY, also while a commit
+is pending. Table reads return the shadow bank, and while a commit is
 pending they return the new active bank, which is what the shadow will hold
 after completion.
 
@@ -478,8 +479,11 @@ Interrupts
    * - 4
      - DISCARD, a segment was discarded
 
-An event in the same cycle as a write of one to its bit leaves the bit set.
-``o_irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is non-zero.
+Bits 4:0 of ``IRQ_STATUS`` and ``IRQ_ENABLE`` are implemented and the
+others read zero. A status bit is set within 12 cycles of its event, like the
+statistics. An event in the same cycle as a write of one to its bit leaves
+the bit set. ``o_irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is
+non-zero.
 
 Requests that meet
 ------------------
