@@ -293,10 +293,13 @@ Results wait in a queue of 1,024 entries in RAM behind a small flop head.
 A result that finds the queue full is lost. It is counted in ``STAT_LOST``
 and sets ``IRQ_LOST``, and later results still leave in order. Results that
 form in one cycle are decided in sequence order, each seeing the space left
-by the earlier ones. The queue absorbs a consumer stall of about 570 cycles
-at 64-byte line rate and about 256 cycles at four results a cycle before a
-result is lost. The exact figures are given in the microarchitecture
-document.
+by the earlier ones. The queue holds 1,032 results. A stall of N cycles
+(``i_axis_tready`` low from cycle S to S + N - 1 after steady traffic) loses
+no result exactly when at most 1,032 results form in the N + 2 cycles from
+S - 1 to S + N. At four results a cycle that is a stall of 256 cycles, and
+257 cycles lose four results. At 64-byte line rate (25 results in every 14
+cycles) a stall of 575 cycles loses nothing at any phase of the frame
+pattern, and 577 cycles always lose.
 
 Table
 -----

@@ -70,7 +70,7 @@ EOF
 
   module=$(basename "$file" .sv)
   if ! (cd "$dir" && verilator --lint-only -Wno-fatal --top-module "$module" \
-    rtl/gec_pkg.sv "$file" -y rtl) >"$dir/lint.log" 2>&1; then
+    rtl/gec_pkg.sv rtl/gec_pss_pkg.sv "$file" -y rtl) >"$dir/lint.log" 2>&1; then
     echo build >"$dir/result"
     return
   fi
