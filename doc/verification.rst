@@ -337,3 +337,55 @@ a label. Only ``std_stacks`` loads that program.
    * - ``cp_demoted_and_lost``
      - Demotion and loss in one release cycle
      - hit (``backpressure`` on the full build)
+
+Payload signature scanner
+-------------------------
+
+The scanner has its own reference model (``dv/pss/env``), written from its
+specification, and its own testbench (``dv/pss/tb``) with a paced MAC, a
+handle allocator, a result consumer with random backpressure and an
+AXI4-Lite host that records the acceptance cycle of every write. The model
+predicts every result field, the closing cycle of every frame, the latency
+and the one-cycle slip after a five-result cycle, the statistics, counters
+and interrupts, and the window in which a commit must complete. The
+``std_payloads`` test also checks every match vector against tshark's
+(``dv/pss/scripts/gen_pss_cases.py``, cases in ``dv/pss/tests/cases``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``target_64b``, ``target_mix``
+     - 64-byte frames at 400GbE and 64 to 9,600-byte frames at line rate with 32 signatures planted across segment and cycle boundaries and at window limits, latency 10 for every frame
+   * - ``target_commit``
+     - Commits under line-rate traffic, matches and epoch of the table active at each SOP
+   * - ``ps1_five``
+     - Five results in one cycle, repeated and under backpressure
+   * - ``ps2_epoch``
+     - A long frame open across a commit ends with short frames of the new bank in one cycle
+   * - ``ps3_timeout``
+     - A commit during a frame that never ends completes within 140 cycles, and the frame times out
+   * - ``ps4_window``
+     - Signatures ending at byte 16,383 and crossing it, a 20,000-byte frame
+   * - ``slverr``, ``scan_enable``, ``nocase``, ``stats_irq``
+     - Refused writes, scan enable ordered with frames, case folding, statistics, counters and interrupts
+   * - ``bus_rules``, ``burst4``, ``backpressure``, ``random``
+     - Bus rule errors and discards, four frames a cycle, stalls to loss and recovery, random traffic and tables
+   * - ``reset_mid``, ``reset_commit``, ``reset_first``
+     - Reset in traffic, with a commit pending, and accesses in the first cycle after reset
+   * - ``std_payloads``
+     - HTTP, DNS and TLS client hello payloads with exact and case-insensitive signatures against tshark
+   * - ``smoke``
+     - One frame of each kind
+
+Each unit has its own testbench with a model in it: ``dv/pss/unit/ing``
+(closing rules, views, five closes), ``dv/pss/unit/cmp`` (every end position
+and window edge at every segment offset), ``dv/pss/unit/tbl`` (commit
+ordering, completion, refusals, registers) and ``dv/pss/unit/acc``
+(accumulation, the queue and the stall figures). ``make pss-coverage`` runs
+them and thirteen top-level tests with coverage and the cover points of
+``dv/pss/cover`` (four frames in one cycle, five results, each kind of close,
+a first match in the first 15 bytes of a segment, a commit while the old
+bank is busy, a lost result and a refused write). Ten mutants of the
+scanner's units (m44 to m53) are in ``dv/mutants/mutants.tsv``.
