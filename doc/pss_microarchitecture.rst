@@ -67,7 +67,7 @@ that starts in slot k.
      - from ``gec_pss_tbl`` and ``gec_pss_csr``
      - Latched for a frame in the cycle its SOP leaves the bus register
    * - ``gec_pss_cmp.i_slot``, ``i_sig``
-     - ``pss_slot_t``, ``pss_sig_t [BANK_NUM][SIG_NUM]``
+     - ``pss_slot_t``, ``pss_sig_t [BANK_NUM][SIG_NUM_MAX]``
      - One slot and both banks
    * - ``gec_pss_cmp.o_hit``
      - ``pss_hit_t``
