@@ -9,7 +9,7 @@ CYCLES ?= 100000
 VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
           --timescale 1ns/1ps -Wall -Wno-fatal -j 2 --top-module gec_pss_ing_tb
 
-.PHONY: all lint elab test clean
+.PHONY: all lint elab test test-netlist clean
 
 all: lint elab test
 
@@ -46,6 +46,34 @@ test: $(BUILD)/Vgec_pss_ing_tb
 	  fi; \
 	done; \
 	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
+
+# The same testbench on a generic Yosys netlist of the unit, which reads an
+# index past the end of a vector as undefined where Verilator wraps it.
+NET_VFLAGS := --binary --timing --x-initial unique --x-assign unique --timescale 1ns/1ps \
+              -Wno-fatal -Wno-lint -Wno-style -j 2 --top-module gec_pss_ing_tb
+
+$(BUILD)/net/gec_pss_ing_net.v: $(RTL)
+	mkdir -p $(BUILD)/net
+	TMPDIR=/tmp yosys -q -l $(BUILD)/net/yosys.log -p "read_slang --top gec_pss_ing $(RTL); \
+	  synth -flatten -top gec_pss_ing; opt_clean; write_verilog -noattr $@"
+
+$(BUILD)/net/Vgec_pss_ing_tb: $(BUILD)/net/gec_pss_ing_net.v $(TB) $(WAIVER)
+	verilator $(NET_VFLAGS) $(WAIVER) --Mdir $(BUILD)/net -o Vgec_pss_ing_tb \
+	  $(ROOT)/rtl/gec_pss_pkg.sv $(BUILD)/net/gec_pss_ing_net.v $(TB) \
+	  > $(BUILD)/net/build.log 2>&1 || (cat $(BUILD)/net/build.log; exit 1)
+
+test-netlist: $(BUILD)/net/Vgec_pss_ing_tb
+	@fail=0; \
+	for seed in $(SEEDS); do \
+	  if $(BUILD)/net/Vgec_pss_ing_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
+	       +verilator+error+limit+100 +verilator+quiet +seed=$$seed +cycles=$(CYCLES) \
+	       > $(BUILD)/net/seed$$seed.log 2>&1 && grep -q '^PASS$$' $(BUILD)/net/seed$$seed.log; then \
+	    echo "PASS gec_pss_ing netlist seed $$seed"; \
+	  else \
+	    fail=$$((fail + 1)); echo "FAIL gec_pss_ing netlist seed $$seed ($(BUILD)/net/seed$$seed.log)"; \
+	  fi; \
+	done; \
+	test $$fail -eq 0
 
 clean:
 	rm -rf $(BUILD)
