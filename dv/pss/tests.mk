@@ -39,9 +39,17 @@ PSS_TB_TESTS := \
 	std_payloads:full:119 \
 	smoke:full:120
 
-# the full-size targets, outside CI
+# the full-size targets, outside CI. The 200,000 mixed frames run as eight
+# seeds of 25,000 side by side, because one run takes hours.
 PSS_TB_LONG_TESTS := \
-	target_mix:full:201:+FRAMES=200000 \
+	target_mix:full:301:+FRAMES=25000 \
+	target_mix:full:302:+FRAMES=25000 \
+	target_mix:full:303:+FRAMES=25000 \
+	target_mix:full:304:+FRAMES=25000 \
+	target_mix:full:305:+FRAMES=25000 \
+	target_mix:full:306:+FRAMES=25000 \
+	target_mix:full:307:+FRAMES=25000 \
+	target_mix:full:308:+FRAMES=25000 \
 	target_64b:full:202:+FRAMES=200000 \
 	target_commit:full:203:+COMMITS=1000
 
@@ -69,4 +77,4 @@ pss-test: pss-tb-prep
 	@dv/pss/tests/run.sh $(PSS_TB_DIR) $(PSS_TB_JOBS) $(PSS_TB_TIMEOUT) $(PSS_TB_TESTS)
 
 pss-test-long: pss-tb-prep
-	@dv/pss/tests/run.sh $(PSS_TB_DIR) $(PSS_TB_JOBS) 14400 $(PSS_TB_LONG_TESTS)
+	@dv/pss/tests/run.sh $(PSS_TB_DIR) 8 14400 $(PSS_TB_LONG_TESTS)
