@@ -1,10 +1,10 @@
 #!/usr/bin/env bash
-# usage: syn/gls.sh [netlist], gate-level checks of gec_act in build/infra/gls
+# usage: syn/gls.sh, gate-level checks of the routed gec_act in build/infra/gls
 set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
 unit=gec_act
-netlist=${1:-build/infra/pnr/$unit/results/asap7/$unit/base/6_final.v}
+netlist=build/infra/pnr/$unit/results/asap7/$unit/base/6_final.v
 out=${GLS_OUT:-build/infra/gls}
 jobs=${GLS_JOBS:-2}
 tests=${GLS_TESTS:-inband:small:4 counters:small:8}
@@ -13,10 +13,12 @@ if [[ -z "${FLOW_HOME:-}" || ! -d "$FLOW_HOME/platforms/asap7" ]]; then
   echo "error: FLOW_HOME does not point at the OpenROAD flow scripts" >&2
   exit 1
 fi
+# only the routed netlist counts, never the synthesized one
 if [[ ! -s $netlist ]]; then
-  echo "error: no netlist at $netlist, run the layout first" >&2
+  echo "error: no routed netlist at $netlist, run make pnr-$unit first" >&2
   exit 1
 fi
+echo "netlist $netlist"
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 models=("$cells"/*RVT*.v "$cells/empty.v" dv/macros/*.sv)
 # verilator takes the flops from dff.v and gls_cells.v, not from the udp models

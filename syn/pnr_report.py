@@ -48,14 +48,28 @@ def main():
     if drc != drc_metric:
         fail(f"5_route_drc.rpt lists {drc} violations, the route metrics {drc_metric:g}")
 
-    # corners
+    # size
     corner_report = read_text(reports / "6_corners.rpt")
-    found = re.search(r"^unrouted nets (\d+)$", corner_report, re.MULTILINE)
-    if not found:
-        fail("6_corners.rpt has no unrouted net count")
-    unrouted = int(found.group(1))
+
+    def field(pattern, name):
+        found = re.search(pattern, corner_report, re.MULTILINE)
+        if not found:
+            fail(f"6_corners.rpt has no {name}")
+        return found
+
+    cells = int(field(r"^cells (\d+)$", "cell count").group(1))
+    macros = int(field(r"^macros (\d+)$", "macro count").group(1))
+    area = float(field(r"^area ([0-9.]+)$", "area").group(1))
+    utilization = float(field(r"^utilization ([0-9.]+)$", "utilization").group(1))
+
+    # corners
+    unrouted = int(field(r"^unrouted nets (\d+)$", "unrouted net count").group(1))
+    insertion = {}
     slack = {}
     for corner in corners:
+        found = field(rf"^corner {corner} clock insertion min (-?[0-9.]+) max (-?[0-9.]+)$",
+                      f"clock insertion delay for corner {corner}")
+        insertion[corner] = (float(found.group(1)), float(found.group(2)))
         for check in ("setup", "hold"):
             pattern = rf"^corner {corner} {check} slack (-?[0-9.]+)$"
             found = re.search(pattern, corner_report, re.MULTILINE)
@@ -70,7 +84,12 @@ def main():
         if abs(flow_worst - worst) > 0.011:
             fail(f"worst {check} slack {worst:g} ps disagrees with 6_report.json ({flow_worst:g} ps)")
 
+    print(f"{args.unit}: {cells} cells and {macros} macros, area {area:.1f} um^2, "
+          f"utilization {utilization:.1f}%")
     print(f"{args.unit}: unrouted nets {unrouted}, router DRC violations {drc}")
+    for corner in corners:
+        early, late = insertion[corner]
+        print(f"{args.unit}: corner {corner} clock insertion delay {early:.2f} to {late:.2f} ps")
     for corner in corners:
         print(f"{args.unit}: corner {corner} worst setup slack {slack[corner, 'setup']:.2f} ps, "
               f"worst hold slack {slack[corner, 'hold']:.2f} ps")

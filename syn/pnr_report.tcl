@@ -9,6 +9,30 @@ if { $block == "NULL" } {
   set block [ord::get_db_block]
 }
 
+# cells and area, without fillers, tap cells and other physical-only cells
+set physical_only [dict create]
+foreach name [find_physical_only_masters] {
+  dict set physical_only $name 1
+}
+set dbu [$block getDbUnitsPerMicron]
+set cells 0
+set macros 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if { [dict exists $physical_only [$master getName]] } {
+    continue
+  }
+  if { [$master isBlock] } {
+    incr macros
+  } else {
+    incr cells
+  }
+  set area [expr { $area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu) }]
+}
+set core [$block getCoreArea]
+set core_area [expr { double([$core dx]) * [$core dy] / ($dbu * $dbu) }]
+
 # signal nets with more than one pin and no wire
 set unrouted 0
 foreach net [$block getNets] {
@@ -22,8 +46,22 @@ foreach net [$block getNets] {
 }
 
 set out [open $::env(REPORTS_DIR)/6_corners.rpt w]
+puts $out "cells $cells"
+puts $out "macros $macros"
+puts $out [format "area %.2f" $area]
+puts $out [format "utilization %.2f" [expr { 100.0 * $area / $core_area }]]
 puts $out "unrouted nets $unrouted"
 foreach corner $::env(CORNERS) {
+  # latency line of the rise edge, source plus network
+  sta::redirect_string_begin
+  report_clock_latency -clocks core_clock -scenes $corner -digits 2
+  set latency_report [sta::redirect_string_end]
+  if { [regexp -line {^\s*(-?[0-9.]+)\s+(-?[0-9.]+) latency$} $latency_report -> early late] } {
+    puts $out "corner $corner clock insertion min $early max $late"
+  } else {
+    puts $out "corner $corner clock insertion none"
+  }
+
   foreach {check delay} {setup max hold min} {
     set path [lindex [find_timing_paths -corner $corner -path_delay $delay -sort_by_slack] 0]
     if { $path == "" } {
