@@ -5,12 +5,7 @@ set outdir $::env(ELAB_OUT)
 set mem_max_bits 4096
 set ram_wrappers {gec_ram_sp gec_ram_1r1w}
 
-# ELAB_ARGS may set parameters of a reduced build
-set elab_args {}
-if {[info exists ::env(ELAB_ARGS)]} {
-  set elab_args $::env(ELAB_ARGS)
-}
-yosys read_slang --keep-hierarchy --top $top {*}$elab_args -f $filelist
+yosys read_slang --keep-hierarchy --top $top -f $filelist
 yosys hierarchy -top $top
 yosys proc
 yosys check -assert

@@ -57,7 +57,7 @@ fi
 # every file of the build must have been measured
 while read -r file; do
   case $file in
-    rtl/gec_top.sv | rtl/gec_pkg.sv | rtl/gec_pss_top.sv | rtl/gec_pss_pkg.sv) ;;
+    rtl/*_top.sv | rtl/*_pkg.sv) ;;
     *)
       if ! grep -qx "SF:$file" "$dir/rtl.info"; then
         echo "no coverage data for $file"
